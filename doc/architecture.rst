@@ -1,0 +1,187 @@
+Headwater-ORC microarchitecture
+===============================
+
+The block is a pipeline of seven units on one clock. hw_job owns the register bus, the
+descriptor ring, the job table and both directions of the memory port. hw_chk walks the
+chunk framing of each stream. Stored bodies go through its bypass into the staging buffer
+of hw_stg, and compressed chunks go to the inflate engines of hw_inf, which write their
+output into the same buffer. hw_stg returns one gapless byte stream per job, in
+submission order, to hw_hdr, which parses the RLEv2 runs and unpacks values into the run
+buffer. hw_dec turns run commands and buffered values into up to 16 values per cycle, and
+hw_flt filters and packs them into 512-bit beats for the output writer in hw_job.
+
+::
+
+   AXI4-Lite --> hw_job (registers, ring, fetch and check, job table, records)
+                   |  js (job start)                 ^ errors, busy
+                   v                                 |
+   AXI4 rd <--> hw_job read streamer <--> hw_chk, hw_inf x8, hw_flt bitmap-in
+                   |
+                 hw_chk --bypass lines--> hw_stg <--engine lines-- hw_inf
+                   |  order queue push      |  sb (byte stream)
+                   +------------------------+
+                                            v
+                                          hw_hdr --rc (run commands)--> hw_dec
+                                            ^  run buffer read port        |  dv (values)
+                                            +------------------------------+
+                                                                           v
+   AXI4 wr <--- hw_job writers <--ob (output beats), bb (bitmap beats)-- hw_flt
+
+Every token carries its 2-bit job slot. Upstream of hw_stg several jobs can be in progress,
+downstream of it one job at a time, in submission order.
+
+Shared definitions live in ``rtl/include``: sizes (``hw_orc_defs.vh``), descriptor fields
+(``hw_desc.vh``), record layout (``hw_rec.vh``), error codes and their same-cycle priority
+(``hw_err.vh``), the register map (``hw_regs.vh``) and token codes (``hw_tok.vh``).
+
+Handshakes
+----------
+
+Every ``*_valid`` / ``*_ready`` pair follows the AXI rule: a transfer happens in a cycle
+where both are high, ``valid`` never waits for ``ready``, and once ``valid`` is high the
+payload holds until the transfer. Flat buses indexed by slot, client or producer place
+entry *i* at bits ``[i*W +: W]``.
+
+Job configuration
+-----------------
+
+hw_job holds the checked descriptor of each job slot in registers and drives them as flat
+buses (``job_stream_addr``, ``job_stream_len``, ``job_zlib``, ``job_chunk_limit``,
+``job_width``, ``job_signed``, ``job_count``, ``job_mode``, ``job_op_a``, ``job_op_b``,
+``job_bound_a``, ``job_bound_b``, ``job_bmi_addr``). A slot's fields are stable from its
+job start until the slot is freed, so units index them by the slot of the token at hand.
+
+Job start (js)
+~~~~~~~~~~~~~~
+
+hw_job offers each accepted job that is neither rejected nor marked aborted to hw_chk on
+``js_valid`` / ``js_ready`` / ``js_slot``, in submission order.
+
+Kill and teardown
+~~~~~~~~~~~~~~~~~
+
+``job_kill[s]`` is a level. hw_job raises it on the first error or abort of slot *s* and
+holds it until every unit's ``*_busy[s]`` has been low for one cycle. While it is high,
+every unit discards tokens of slot *s* at its inputs, drops the slot's state and lowers
+``*_busy[s]`` once it holds nothing of the slot. ``*_busy[s]`` must be computed from
+registered state only, so that a token in flight between two units is always counted by
+exactly one of them. The read streamer counts outstanding reads of the slot, and the
+writers count queued and outstanding writes, until their last beat or B response.
+
+Errors
+~~~~~~
+
+Each unit reports at most one error per cycle on ``*_err_valid``, ``*_err_slot``,
+``*_err_code`` and its offsets (``*_err_soff``, 32 bits, and for decoded data
+``*_err_doff``, 40 bits). A unit may report again for a slot it has already reported; the
+job table keeps the first. hw_job replaces the stream offset by the decoded offset for
+codec none.
+
+Read streamer
+-------------
+
+Clients request with ``rd_req_valid[c]``, ``rd_req_addr`` (64-byte aligned),
+``rd_req_beats`` (1 to 16, never across 4 KiB) and ``rd_req_slot``. A request is accepted
+only when a 1 KiB landing slot is free for the client's class: the stream client may hold
+at most 12 slots, the engines together are always left two and the bitmap reader one. The
+client must be able to take the whole burst when it asks. Data returns per client in
+request order on the shared ``rd_data`` / ``rd_data_last`` bus with ``rd_data_valid[c]``
+and ``rd_data_ready[c]``, one beat per cycle in all. An ``RRESP`` error is reported to the
+job table when the beat lands. The beat is still delivered.
+
+The landing buffer is 16 KiB in one-port RAM, organised as 128 lines of two beats used in
+alternate read and write cycles, so that it sustains one beat in and one beat out per
+cycle.
+
+Chunk walker (hw_chk)
+---------------------
+
+hw_chk takes one job at a time from js. It reads the stream as 64-byte beats through
+client 0, keeping up to 12 bursts in flight. For codec none it pushes one order-queue
+entry (producer 0, header offset 0) and sends the whole stream through the bypass. For
+zlib it parses each 3-byte header, checks it, and pushes an order-queue entry for each
+stored chunk of non-zero length before sending its body through the bypass. A compressed
+chunk gets an order-queue entry with producer ``1 + engine`` and a ticket (``tk_*``) to an
+idle engine (``inf_idle``) in the same cycle. At the end of every job, also an empty one,
+it pushes an entry with ``oq_eoj`` set and ``oq_hdr_off`` equal to the stream length.
+
+Bypass lines (``bp_*``, producer 0) carry up to 128 body bytes packed from byte 0, with
+``bp_bytes`` (0 to 128) and ``bp_last`` on the chunk's last line. The bypass realigns the
+stream at up to 64 bytes per cycle.
+
+Staging (hw_stg)
+----------------
+
+The order queue (64 entries) holds every chunk and end of job in stream order. Each entry
+has the slot, producer, header offset, first page, write position, byte count and done
+flag. A producer writes the lines of its current chunk, which is its oldest unfinished
+entry, on ``pl_valid[p]`` / ``pl_ready[p]`` with ``pl_data``, ``pl_bytes`` and ``pl_last``.
+
+Pages are 1 KiB (eight lines) from a pool of 256 with a free list and a next-page link per
+page. A producer takes a page when its current page is full. When the pool is down to the
+two-page head reserve only the producer of the head entry may take a page. A producer whose
+entry is not the head may hold at most 32 pages. The staging RAM is two one-port banks
+(even and odd lines) of 1,024 lines of 1,152 bits, 1,024 data bits and room for 128 check
+bits.
+
+The reader follows the head entry's page list as soon as lines are written, frees each page
+after its last line is read (refilling the reserve first), and sends the job's bytes on
+``sb_*``: up to 64 bytes per beat packed from byte 0, never spanning two chunks, with the
+chunk's header offset (``sb_chunk_off``) and the decoded offset of the beat's first byte
+(``sb_dec_off``). An end-of-job entry becomes a beat with ``sb_eoj`` set and no bytes,
+whose ``sb_chunk_off`` is the stream length and ``sb_dec_off`` the decoded length. A
+killed job's entries are marked dead and their pages freed one per cycle.
+
+Run parser (hw_hdr)
+-------------------
+
+hw_hdr keeps a byte window over the ``sb`` stream of the current job. It decodes a
+short-repeat header and value per cycle, and parses direct and delta headers and their
+varints with one run of look-ahead. The unpacker takes up to 512 bits per cycle and
+extracts 16 big-endian fields (8 above 32 bits), unzigzags them where the run type and
+signedness say, and writes them into one half of the run buffer.
+
+The run buffer is 16 banks (value index mod 16) of 1R1W 64 x 64 bits. Half *h* of group
+*g* lives at address ``32 h + g`` of every bank. A direct run's value *i* is at index *i*.
+A delta run's signed delta ``v[i] - v[i-1]`` for *i* >= 2 is at index *i*. Short repeats
+and fixed-delta runs use no buffer.
+
+Run commands (``rc_*``) carry the slot, type, length (1 to 512), buffer half, first value
+(short-repeat value, delta base value), delta base, the fixed-delta flag, the offsets of
+the run header for error reports, and ``rc_eoj`` for the end of job (with the stream and
+decoded lengths as offsets). A command that uses a half is issued once the half is fully
+written. hw_dec reads group *g* of half *h* with ``rb_rd_en``, ``rb_rd_half`` and
+``rb_rd_group`` and gets ``rb_rd_data`` (16 x 64 bits) one cycle later. It returns the
+half with ``rb_release`` / ``rb_release_half`` after its last read.
+
+Decode lanes (hw_dec)
+---------------------
+
+hw_dec expands short repeats, passes direct values and sums delta runs through a 16-lane
+partial-sum tree in four pipelined levels with one running-sum register, all modulo 2^64.
+It checks each value against the output width, counts values against the job's count,
+and drops the value whose index equals the count and all after it. Values leave on
+``dv_*``: up to 16 per cycle in lanes 0 to ``dv_count - 1``, with ``dv_row`` the index of
+lane 0. The end of job is a token with ``dv_eoj`` set and ``dv_row`` equal to the number
+of values delivered.
+
+Filter and packer (hw_flt)
+--------------------------
+
+hw_flt packs the selected values of each ``dv`` token at the job's width into 512-bit
+beats (``ob_*``): ``ob_bytes`` is 64 except for the job's last beat. The end of job is a
+token with ``ob_eoj`` set, no bytes, ``ob_values`` the values decoded and ``ob_rows`` the
+rows selected. Bitmap beats (``bb_*``) carry 64 bitmap bytes, fewer in the last beat, and
+a ``bb_eoj`` token. In filter mode none no bitmap beat is produced.
+
+Writers and records
+-------------------
+
+The output writer gathers a job's beats into 32-beat bursts in a 4 KiB buffer of two
+halves, cuts bursts at 4 KiB boundaries and at the job's end, clips every beat's strobes
+to the output window, and raises ``OUT_OVERFLOW`` when a beat would pass the capacity. A
+burst's AW is issued only when its data is complete. At most 8 bursts are outstanding.
+The bitmap writer has its own 1 KiB buffer and issues 8-beat bursts. When a job's
+``ob_eoj`` (and ``bb_eoj`` when a bitmap is written) has passed and every B response of
+the job has arrived, the job table latches the final status. The record writer then
+writes the oldest job's record, and the slot and ring slot are freed on its B response.
