@@ -15,6 +15,9 @@ module hw_fifo #(
     output wire [  DEPTH_W:0] fifo_count
 );
 
+  localparam [DEPTH_W-1:0] LAST_INDEX = DEPTH - 1;
+  localparam [DEPTH_W:0] FULL_COUNT = DEPTH;
+
   reg  [  WIDTH-1:0] fifo_mem[0:DEPTH-1];
   reg  [DEPTH_W-1:0] wr_ptr_q;
   reg  [DEPTH_W-1:0] rd_ptr_q;
@@ -23,8 +26,8 @@ module hw_fifo #(
   wire               push;
   wire               pop;
 
-  assign in_ready   = (count_q != DEPTH);
-  assign out_valid  = (count_q != 0);
+  assign in_ready   = (count_q != FULL_COUNT);
+  assign out_valid  = |count_q;
   assign out_data   = fifo_mem[rd_ptr_q];
   assign fifo_count = count_q;
   assign push       = in_valid && in_ready;
@@ -48,10 +51,10 @@ module hw_fifo #(
       count_q  <= {(DEPTH_W + 1) {1'b0}};
     end else begin
       if (push) begin
-        wr_ptr_q <= (wr_ptr_q == DEPTH - 1) ? {DEPTH_W{1'b0}} : wr_ptr_q + 1'b1;
+        wr_ptr_q <= (wr_ptr_q == LAST_INDEX) ? {DEPTH_W{1'b0}} : wr_ptr_q + 1'b1;
       end
       if (pop) begin
-        rd_ptr_q <= (rd_ptr_q == DEPTH - 1) ? {DEPTH_W{1'b0}} : rd_ptr_q + 1'b1;
+        rd_ptr_q <= (rd_ptr_q == LAST_INDEX) ? {DEPTH_W{1'b0}} : rd_ptr_q + 1'b1;
       end
       count_q <= count_q + {{DEPTH_W{1'b0}}, push} - {{DEPTH_W{1'b0}}, pop};
     end
