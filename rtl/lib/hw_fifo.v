@@ -15,8 +15,8 @@ module hw_fifo #(
     output wire [  DEPTH_W:0] fifo_count
 );
 
-  localparam [DEPTH_W-1:0] LAST_INDEX = DEPTH - 1;
-  localparam [DEPTH_W:0] FULL_COUNT = DEPTH;
+  localparam integer LAST_INDEX = DEPTH - 1;
+  localparam integer FULL_COUNT = DEPTH;
 
   reg  [  WIDTH-1:0] fifo_mem[0:DEPTH-1];
   reg  [DEPTH_W-1:0] wr_ptr_q;
@@ -26,7 +26,7 @@ module hw_fifo #(
   wire               push;
   wire               pop;
 
-  assign in_ready   = (count_q != FULL_COUNT);
+  assign in_ready   = (count_q != FULL_COUNT[DEPTH_W:0]);
   assign out_valid  = |count_q;
   assign out_data   = fifo_mem[rd_ptr_q];
   assign fifo_count = count_q;
@@ -51,10 +51,10 @@ module hw_fifo #(
       count_q  <= {(DEPTH_W + 1) {1'b0}};
     end else begin
       if (push) begin
-        wr_ptr_q <= (wr_ptr_q == LAST_INDEX) ? {DEPTH_W{1'b0}} : wr_ptr_q + 1'b1;
+        wr_ptr_q <= (wr_ptr_q == LAST_INDEX[DEPTH_W-1:0]) ? {DEPTH_W{1'b0}} : wr_ptr_q + 1'b1;
       end
       if (pop) begin
-        rd_ptr_q <= (rd_ptr_q == LAST_INDEX) ? {DEPTH_W{1'b0}} : rd_ptr_q + 1'b1;
+        rd_ptr_q <= (rd_ptr_q == LAST_INDEX[DEPTH_W-1:0]) ? {DEPTH_W{1'b0}} : rd_ptr_q + 1'b1;
       end
       count_q <= count_q + {{DEPTH_W{1'b0}}, push} - {{DEPTH_W{1'b0}}, pop};
     end
