@@ -12,13 +12,13 @@ module hw_fifo #(
     output wire             out_valid,
     input  wire             out_ready,
     output wire [WIDTH-1:0] out_data,
-    output wire [  DEPTH_W:0] fifo_count
+    output wire [DEPTH_W:0] fifo_count
 );
 
   localparam integer LAST_INDEX = DEPTH - 1;
   localparam integer FULL_COUNT = DEPTH;
 
-  reg  [  WIDTH-1:0] fifo_mem[0:DEPTH-1];
+  reg  [  WIDTH-1:0] fifo_mem [0:DEPTH-1];
   reg  [DEPTH_W-1:0] wr_ptr_q;
   reg  [DEPTH_W-1:0] rd_ptr_q;
   reg  [  DEPTH_W:0] count_q;

@@ -1,0 +1,77 @@
+module hw_job_rd (
+    clk,
+    rst_n,
+    rd_req_valid,
+    rd_req_ready,
+    rd_req_addr,
+    rd_req_beats,
+    rd_req_slot,
+    rd_data_valid,
+    rd_data_ready,
+    rd_data,
+    rd_data_last,
+    rd_bmi_open,
+    job_kill,
+    rd_busy,
+    rd_err_valid,
+    rd_err_slot,
+    m_axi_arid,
+    m_axi_araddr,
+    m_axi_arlen,
+    m_axi_arsize,
+    m_axi_arburst,
+    m_axi_arcache,
+    m_axi_arprot,
+    m_axi_arvalid,
+    m_axi_arready,
+    m_axi_rid,
+    m_axi_rdata,
+    m_axi_rresp,
+    m_axi_rlast,
+    m_axi_rvalid,
+    m_axi_rready
+);
+
+  `include "hw_orc_defs.vh"
+
+  input wire clk;
+  input wire rst_n;
+
+  // clients
+  input wire [HW_CLIENTS-1:0] rd_req_valid;
+  output wire [HW_CLIENTS-1:0] rd_req_ready;
+  input wire [HW_CLIENTS*HW_ADDR_W-1:0] rd_req_addr;
+  input wire [HW_CLIENTS*HW_RD_BEATS_W-1:0] rd_req_beats;
+  input wire [HW_CLIENTS*HW_SLOT_W-1:0] rd_req_slot;
+  output wire [HW_CLIENTS-1:0] rd_data_valid;
+  input wire [HW_CLIENTS-1:0] rd_data_ready;
+  output wire [HW_DATA_W-1:0] rd_data;
+  output wire rd_data_last;
+
+  // bitmap-in reads of slot s wait for rd_bmi_open[s]
+  input wire [HW_SLOTS-1:0] rd_bmi_open;
+
+  // teardown and errors
+  input wire [HW_SLOTS-1:0] job_kill;
+  output wire [HW_SLOTS-1:0] rd_busy;
+  output wire rd_err_valid;
+  output wire [HW_SLOT_W-1:0] rd_err_slot;
+
+  // memory read channels
+  output wire [3:0] m_axi_arid;
+  output wire [39:0] m_axi_araddr;
+  output wire [7:0] m_axi_arlen;
+  output wire [2:0] m_axi_arsize;
+  output wire [1:0] m_axi_arburst;
+  output wire [3:0] m_axi_arcache;
+  output wire [2:0] m_axi_arprot;
+  output wire m_axi_arvalid;
+  input wire m_axi_arready;
+  input wire [3:0] m_axi_rid;
+  input wire [511:0] m_axi_rdata;
+  input wire [1:0] m_axi_rresp;
+  input wire m_axi_rlast;
+  input wire m_axi_rvalid;
+  output wire m_axi_rready;
+
+endmodule
