@@ -1,0 +1,2 @@
+-F hw_job_mem.f
+hw_job.v

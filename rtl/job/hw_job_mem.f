@@ -1,0 +1,2 @@
+hw_job_rd.v
+hw_job_wr.v
