@@ -146,6 +146,11 @@ The run buffer is 16 banks (value index mod 16) of 1R1W 64 x 64 bits. Half *h* o
 A delta run's signed delta ``v[i] - v[i-1]`` for *i* >= 2 is at index *i*. Short repeats
 and fixed-delta runs use no buffer.
 
+Patched-base runs (not in this release) add a patch list, extracted 16 entries per cycle
+at up to 40 bits per entry (640 bits per cycle), so that even 35- to 40-bit entries at
+32-bit output keep the list to two cycles per run. Fillers are resolved into absolute
+indices in the same pass, and an index that is not above the previous one is an error.
+
 Run commands (``rc_*``) carry the slot, type, length (1 to 512), buffer half, first value
 (short-repeat value, delta base value), delta base, the fixed-delta flag, the offsets of
 the run header for error reports, and ``rc_eoj`` for the end of job (with the stream and

@@ -1,0 +1,59 @@
+# shipped builds: INF_ENABLE and FLT_ENABLE per name
+BUILDS ?= inf0_flt1 inf0_flt0
+BUILD_DIR ?= $(CURDIR)/build
+PYTHON ?= python3
+export TMPDIR ?= /tmp
+
+build_params = -GINF_ENABLE=$(patsubst inf%,%,$(word 1,$(subst _, ,$(1)))) -GFLT_ENABLE=$(patsubst flt%,%,$(word 2,$(subst _, ,$(1))))
+
+RTL_FILES = $(shell find rtl -name '*.v' | sort)
+SVA_FILES = $(wildcard dv/sva/*.sv)
+
+.PHONY: all lint lint-verilator lint-slang lint-format elab test test-model test-unit test-top rate mutants mutants-draw clean
+
+all: lint elab test
+
+lint: lint-verilator lint-slang lint-format
+
+lint-verilator:
+	@for b in $(BUILDS); do \
+	  echo "verilator lint $$b"; \
+	  verilator --lint-only -Wall -F rtl/hw_orc.f --top-module hw_orc $(call build_params,$$b) || exit 1; \
+	done
+
+lint-slang:
+	@for b in $(BUILDS); do \
+	  echo "slang $$b"; \
+	  slang -q -F rtl/hw_orc.f --top hw_orc $(call build_params,$$b) || exit 1; \
+	done
+
+lint-format:
+	verible-verilog-format --verify $(RTL_FILES)
+
+elab:
+	@mkdir -p $(BUILD_DIR)/elab
+	@for b in $(BUILDS); do \
+	  echo "yosys elab $$b"; \
+	  yosys -q -l $(BUILD_DIR)/elab/$$b.log -p "read_slang -F rtl/hw_orc.f --top hw_orc $(call build_params,$$b); script scripts/elab.ys" >/dev/null || exit 1; \
+	done
+
+test: test-model test-unit test-top
+
+test-model:
+	cd dv/model && $(PYTHON) -m pytest -q tests
+
+test-unit:
+	$(MAKE) -C dv/unit/stg test BUILD_DIR=$(BUILD_DIR)/unit_stg
+	$(MAKE) -C dv/unit/hdr test BUILD_DIR=$(BUILD_DIR)/unit_hdr
+
+test-top:
+	$(MAKE) -C dv/tb test BUILD_DIR=$(BUILD_DIR)/tb
+
+rate:
+	$(MAKE) -C dv/tb rate BUILD_DIR=$(BUILD_DIR)/tb_rate
+
+mutants:
+	$(PYTHON) dv/mutants/run.py --build-dir $(BUILD_DIR)/mutants
+
+clean:
+	rm -rf $(BUILD_DIR)

@@ -1,0 +1,109 @@
+Verification plan
+=================
+
+The block is verified at the top level against one transaction-level reference model
+(``dv/model/orcmodel``), written from the interface specification. The model takes a
+descriptor and the memory image and returns the expected record, output bytes, bitmap
+bytes and the windows the job may write. Streams come from the project's own RLEv2 encoder,
+which chooses each run type on purpose, and its original integers are the expected values.
+Python zlib (wbits -15) is the Deflate reference.
+
+The top-level testbench (``dv/tb``) runs cocotb on Verilator with assertions on and random
+initial state. The memory port is a cocotbext-axi based memory model with settable read
+latency, write-response latency, random latency and random backpressure on every channel.
+The register port is driven by cocotbext-axi's AXI4-Lite manager. Monitors check every
+write byte against the windows of the jobs in flight and the record order. The hardest
+units have their own testbenches (``dv/unit/stg``, ``dv/unit/hdr``).
+
+Bound SystemVerilog checkers (``dv/sva``) carry the protocol rules of every handshake, the
+FIFO and queue invariants of each unit and, at the top, the AXI4 and AXI4-Lite rules and
+the record order.
+
+Make targets
+------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - What it runs
+   * - ``make lint``
+     - Verilator ``-Wall`` and slang on each shipped build, Verible format check
+   * - ``make elab``
+     - Yosys reads each build, flattens it and fails on latches, combinational loops,
+       undriven and multiply driven nets
+   * - ``make test``
+     - model self-tests, unit testbenches, top-level regression
+   * - ``make rate``
+     - decoder throughput under the target conditions, one line per figure
+   * - ``make mutants``
+     - the planted-fault table ``dv/mutants/mutants.tsv`` against its catching tests
+
+Test plan
+---------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Area
+     - Cases
+   * - Registers and ring
+     - reset values, ID and CAP, RW1C, ``WSTRB`` other than 4'hF, write to an owned ring
+       slot, illegal ``RING_TAIL``, access in the first cycle after reset
+   * - Descriptor check
+     - each code in order, count 0, length 0, capacity 0
+   * - Chunk framing
+     - document headers [0x00, 0xD0, 0x07] and [0x0F, 0x00, 0x00], stored chunks of random
+       sizes, zero-length stored chunk, header straddling beats, over limit, past end,
+       truncated header, compressed chunk without inflate
+   * - Runs
+     - short repeat at each byte width, direct at every width code, delta with fixed,
+       positive and negative deltas, the document run 500, 510, 550, 555, a fixed-delta
+       run decreasing through 64-bit wrap, count 1 and 2, runs straddling chunk
+       boundaries, truncated runs, varint over ten bytes, patched base (not built:
+       ``HDR_PB_UNBUILT``)
+   * - Values
+     - each output width, signed and unsigned, at the bounds and one past; count over and
+       short; empty streams of both codecs with count 0 and above 0
+   * - Output
+     - window exactly full, one byte short, partial last beat, 4 KiB crossing
+   * - Jobs
+     - four jobs in flight, records in order, an error in one job with the next job
+       byte-exact, random mixes with errors
+   * - Aborts
+     - abort while the head chunk's reads are outstanding, abort in the record window
+       (ignored and flagged), abort of a queued job, abort-all with jobs in flight and
+       queued, abort of a software-owned slot
+   * - Bus errors
+     - RRESP error, BRESP error mid-job, BRESP error on the last output burst, BRESP error
+       on a record write
+   * - Reset
+     - reset in mid-traffic with the models reset too, then a byte-exact job
+   * - Later releases
+     - patched base with fillers, non-increasing patch indices and 35- to 40-bit patch
+       entries at 32-bit output; the filter modes with operators at the bounds, chained
+       predicate and predicate AND bitmap jobs under random write latency, the predicate
+       bitmap enable; inflate engines with fuzzed chunks decided by zlib; SECDED flips
+
+Cover points
+------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - Where
+   * - every run type, every width code, both signednesses
+     - random top-level tests, from the encoder's log
+   * - every output width with a partial last beat
+     - directed output tests
+   * - every error code the release can raise
+     - directed tests
+   * - four job slots in use at once
+     - four-jobs test
+   * - staging head reserve in use, producer at the page cap
+     - hw_stg unit test
+   * - run buffer both halves full
+     - hw_hdr unit test and rate runs
+   * - read and write outstanding limits reached
+     - rate runs with 150-cycle latency

@@ -1,0 +1,93 @@
+#!/usr/bin/env python3
+import argparse
+import concurrent.futures
+import os
+import pathlib
+import shutil
+import subprocess
+import sys
+
+ROOT = pathlib.Path(__file__).resolve().parents[2]
+TABLE = pathlib.Path(__file__).with_name("mutants.tsv")
+
+# test column prefix -> folder whose Makefile runs it
+SUITES = {"top": "dv/tb", "unit_stg": "dv/unit/stg", "unit_hdr": "dv/unit/hdr"}
+
+
+def load(selected):
+    rows = []
+    for line in TABLE.read_text().splitlines():
+        if not line.startswith("M"):
+            continue
+        ident, unit, where, kind, old, new, test = line.split("\t")[:7]
+        if selected and ident not in selected and unit not in selected:
+            continue
+        rows.append(dict(ident=ident, unit=unit, where=where, kind=kind, old=old, new=new, test=test))
+    return rows
+
+
+def apply(row, work):
+    if work.exists():
+        shutil.rmtree(work)
+    shutil.copytree(ROOT / "rtl", work / "rtl")
+    path_text, number = row["where"].rsplit(":", 1)
+    path = work / path_text
+    lines = path.read_text().split("\n")
+    line = lines[int(number) - 1]
+    if line.strip() != row["old"]:
+        return False
+    lines[int(number) - 1] = line.replace(row["old"], row["new"], 1)
+    path.write_text("\n".join(lines))
+    return True
+
+
+def make(folder, target, work, test, log):
+    suite, _, name = test.partition(":")
+    args = ["make", "-C", str(ROOT / SUITES[suite]), target, f"RTL_DIR={work / 'rtl'}",
+            f"BUILD_DIR={work / 'build'}", f"MUTANT_TEST={name}"]
+    with open(log, "a") as handle:
+        return subprocess.run(args, stdout=handle, stderr=subprocess.STDOUT).returncode
+
+
+def run(row, build_dir):
+    work = build_dir / row["ident"]
+    if not apply(row, work):
+        return row, "line gone"
+    log = work / "run.log"
+    if make(SUITES, "mutant-build", work, row["test"], log) != 0:
+        return row, "no build"
+    if make(SUITES, "mutant-run", work, row["test"], log) != 0:
+        return row, "killed"
+    return row, "survived"
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--build-dir", default=str(ROOT / "build" / "mutants"))
+    parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
+    parser.add_argument("select", nargs="*")
+    args = parser.parse_args()
+    build_dir = pathlib.Path(args.build_dir)
+    build_dir.mkdir(parents=True, exist_ok=True)
+
+    rows = load(set(args.select))
+    if not rows:
+        print("no mutant rows selected")
+        return 1
+    with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
+        results = list(pool.map(lambda row: run(row, build_dir), rows))
+
+    killed = 0
+    failed = 0
+    for row, outcome in results:
+        print(f"{row['ident']} {row['unit']:4} {row['where']:32} {outcome}")
+        if outcome == "killed":
+            killed += 1
+        else:
+            failed += 1
+    print(f"mutants: {killed} passed, {failed} failed")
+    return 0 if failed == 0 else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
