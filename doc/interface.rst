@@ -383,7 +383,7 @@ must be below 2^w. A value that fails ends the job with ``DEC_WIDTH``.
 
 Values are counted from 0. The value whose index equals the expected count ends the job
 with ``DEC_COUNT_OVER``, and neither it nor any later value reaches the filter or the
-output. A stream that ends with fewer values than the count ends the job with
+output. That value is not width-checked, so the count check wins over the width check. A stream that ends with fewer values than the count ends the job with
 ``DEC_COUNT_SHORT``.
 
 Output
@@ -490,9 +490,9 @@ Offsets. For errors found in the compressed stream the error stream offset is th
 offset in the stream where the fault lies and the decoded offset is 0. For errors found in
 decoded data the decoded offset is the decoded-stream offset of the first header byte of
 the run at fault, and the stream offset is the offset of the header of the chunk that holds
-that byte. With codec none the stream offset equals the decoded offset. A fault found at
-the end of the job reports the stream length and the decoded length. Other errors report 0
-in both fields.
+that byte. With codec none the stream offset equals the decoded offset. ``DEC_COUNT_SHORT``
+is found at the end of the job and reports the stream length and the decoded length.
+Other errors report 0 in both fields, and so do records with status done or aborted.
 
 .. list-table::
    :header-rows: 1
