@@ -1,0 +1,130 @@
+import random
+import zlib
+
+import pytest
+
+from orcmodel import chunks
+from orcmodel.deflate import faulty_body
+from orcmodel.desc import Err
+
+
+def payload(size, seed=0):
+    rng = random.Random(seed)
+    words = [b"alpha", b"beta", b"gamma", bytes(rng.randrange(256) for _ in range(7))]
+    out = bytearray()
+    while len(out) < size:
+        out += rng.choice(words)
+    return bytes(out[:size])
+
+
+def test_document_headers():
+    assert chunks.header(256_000, False) == bytes((0x00, 0xD0, 0x07))
+    assert chunks.header(7, True) == bytes((0x0F, 0x00, 0x00))
+    assert chunks.parse_header(bytes((0x00, 0xD0, 0x07))) == (256_000, False)
+    assert chunks.parse_header(bytes((0x0F, 0x00, 0x00))) == (7, True)
+    with pytest.raises(ValueError):
+        chunks.header(1 << 23, True)
+
+
+def test_stored_roundtrip_with_empty_chunks():
+    data = payload(1000)
+    sizes = [0, 1, 63, 0, 300, 636, 0]
+    stream = chunks.frame_stored(data, sizes)
+    result = chunks.unframe(stream, 1000)
+    assert result.error is None and result.data == data
+    assert [chunk.header_offset for chunk in result.chunks][:3] == [0, 3, 7]
+    assert [chunk.decoded_start for chunk in result.chunks] == [0, 0, 1, 64, 64, 364, 1000]
+    with pytest.raises(ValueError):
+        chunks.frame_stored(data, [10])
+
+
+def test_mixed_plan_roundtrip():
+    data = payload(50_000, 1)
+    plan = [(1000, "stored"), (20_000, "zlib"), (0, "stored"), (9000, "zlib", 1), (20_000, "zlib", 9)]
+    stream = chunks.frame(data, plan)
+    result = chunks.unframe(stream, 20_000)
+    assert result.error is None and result.data == data
+    assert [chunk.stored for chunk in result.chunks] == [True, False, True, False, False]
+    compressed = result.chunks[1]
+    body = stream[compressed.body_offset:compressed.body_offset + compressed.length]
+    assert zlib.decompress(body, -15) == data[1000:21000]
+
+
+def test_raw_compressed_items():
+    data = payload(300, 2)
+    body = chunks.deflate(data)
+    stream = chunks.frame(body, [(len(body), "raw-compressed-bytes")])
+    assert chunks.unframe(stream, 1000).data == data
+    stream = chunks.frame(b"", [(body, "raw-compressed-bytes")])
+    assert chunks.unframe(stream, 1000).data == data
+
+
+def test_check_order():
+    good = chunks.frame_stored(b"abc", [3])
+    assert chunks.unframe(good + b"\x01\x00", 100).error == chunks.Fault(Err.CHUNK_PAST_END, 6)
+    over = good + chunks.header(200, True) + b"x" * 3
+    assert tuple(chunks.unframe(over, 100).error) == (Err.CHUNK_OVER_LIMIT, 6)
+    past = good + chunks.header(50, True) + b"x" * 49
+    assert tuple(chunks.unframe(past, 100).error) == (Err.CHUNK_PAST_END, 6)
+    compressed = good + chunks.frame(b"hello", [(5, "zlib")])
+    assert tuple(chunks.unframe(compressed, 100, inf_enable=False).error) == (Err.CHUNK_NO_INFLATE, 6)
+    assert chunks.unframe(compressed, 100, inf_enable=True).data == b"abchello"
+    short_and_over = good + chunks.header(200, False)
+    assert chunks.unframe(short_and_over, 100, inf_enable=False).error.code == Err.CHUNK_OVER_LIMIT
+    past_and_compressed = good + chunks.header(50, False)
+    assert chunks.unframe(past_and_compressed, 100, inf_enable=False).error.code == Err.CHUNK_PAST_END
+    result = chunks.unframe(good + b"\x00", 100)
+    assert result.data == b"abc" and len(result.chunks) == 1
+
+
+@pytest.mark.parametrize("code", [
+    Err.INF_BLOCK_TYPE, Err.INF_STORED_LEN, Err.INF_SYMBOL_COUNT, Err.INF_CLEN_CODE, Err.INF_LITLEN_CODE,
+    Err.INF_DIST_CODE, Err.INF_REPEAT_FIRST, Err.INF_REPEAT_PAST, Err.INF_NO_EOB, Err.INF_LITLEN_SYMBOL,
+    Err.INF_DIST_SYMBOL, Err.INF_DIST_FAR,
+])
+def test_inflate_rejects(code):
+    body = faulty_body(code)
+    lead = chunks.frame_stored(b"12345", [5])
+    stream = lead + chunks.header(len(body), False) + body
+    fault = chunks.unframe(stream, 1000).error
+    assert code in fault.codes
+    assert fault.span == (len(lead) + 3, len(stream))
+    assert fault.span[0] <= fault.offset <= fault.span[1]
+
+
+def test_inflate_limit_truncation_and_trailing():
+    data = payload(5000, 3)
+    body = chunks.deflate(data)
+    stream = chunks.header(len(body), False) + body
+    assert chunks.unframe(stream, 5000).error is None
+    fault = chunks.unframe(stream, 4999).error
+    assert fault.code == Err.INF_OVER_LIMIT and 3 <= fault.offset <= len(stream)
+
+    cut = body[:len(body) // 2]
+    fault = chunks.unframe(chunks.header(len(cut), False) + cut, 5000).error
+    assert tuple(fault) == (Err.INF_TRUNCATED, 3 + len(cut))
+    fault = chunks.unframe(chunks.header(0, False), 5000).error
+    assert tuple(fault) == (Err.INF_TRUNCATED, 3)
+
+    extra = body + b"\x00\x11"
+    fault = chunks.unframe(chunks.header(len(extra), False) + extra, 5000).error
+    assert tuple(fault) == (Err.INF_TRAILING, 3 + len(body))
+
+
+def test_inflate_fault_keeps_partial_output():
+    data = payload(20_000, 4)
+    engine = zlib.compressobj(6, zlib.DEFLATED, -15)
+    body = engine.compress(data) + engine.flush(zlib.Z_FULL_FLUSH) + faulty_body(Err.INF_BLOCK_TYPE)
+    result = chunks.inflate(body, 1 << 20)
+    assert result.fault.code == Err.INF_BLOCK_TYPE and result.fault.offset == len(body) - 1
+    assert result.data == data
+
+
+def test_walk_goes_on_after_inflate_fault():
+    bad = faulty_body(Err.INF_BLOCK_TYPE)
+    stream = (chunks.header(len(bad), False) + bad + chunks.frame_stored(b"xyz", [3])
+              + chunks.header(len(bad), False) + bad + b"\x00")
+    walked = chunks.walk(stream, 100)
+    assert [fault.code for fault in walked.inflate_faults] == [Err.INF_BLOCK_TYPE] * 2
+    assert walked.fault.code == Err.CHUNK_PAST_END and walked.fault.offset == len(stream) - 1
+    assert chunks.unframe(stream, 100).error.code == Err.INF_BLOCK_TYPE
