@@ -1,0 +1,170 @@
+module hw_stg_sva #(
+    parameter PAGES    = 256,
+    parameter PAGE_W   = 8,
+    parameter ENGINES  = 8,
+    parameter OQ_DEPTH = 64,
+    parameter OQ_W     = 6
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic oq_valid,
+    input logic oq_ready,
+    input logic [1:0] oq_slot,
+    input logic [3:0] oq_producer,
+    input logic oq_eoj,
+    input logic [31:0] oq_hdr_off,
+    input logic [8:0] pl_valid,
+    input logic [8:0] pl_ready,
+    input logic [9*8-1:0] pl_bytes,
+    input logic [8:0] pl_last,
+    input logic sb_valid,
+    input logic sb_ready,
+    input logic [511:0] sb_data,
+    input logic [6:0] sb_bytes,
+    input logic [1:0] sb_slot,
+    input logic sb_eoj,
+    input logic [31:0] sb_chunk_off,
+    input logic [39:0] sb_dec_off,
+    input logic stg_phase,
+    input logic oq_head_valid,
+    input logic [OQ_W-1:0] oq_head_entry,
+    input logic oq_head_eoj,
+    input logic oq_head_dead,
+    input logic rd_pop,
+    input logic wr_alloc_a,
+    input logic [PAGE_W-1:0] pg_alloc_page,
+    input logic [PAGE_W:0] pg_free_count,
+    input logic rd_free,
+    input logic [PAGE_W-1:0] rd_free_page,
+    input logic wr_upd_valid_b,
+    input logic [OQ_W-1:0] wr_upd_entry_b,
+    input logic wr_upd_alloc_b,
+    input logic wr_ram_valid_b,
+    input logic wr_ram_bank_b,
+    input logic rd_ram_valid_r1,
+    input logic rd_ram_bank_r1,
+    input logic rd_line_valid_r2,
+    input logic [2:0] out_count
+);
+
+  localparam int RESERVE = 2;
+  localparam int OUT_DEPTH = 4;
+
+  logic [PAGES-1:0] page_owned;
+  int held[OQ_DEPTH];
+  int held_total;
+  int owned_total;
+  int head_held;
+
+  // page ownership, counted here independently of the design
+  always_comb begin
+    held_total  = 0;
+    owned_total = 0;
+    for (int e = 0; e < OQ_DEPTH; e++) held_total += held[e];
+    for (int p = 0; p < PAGES; p++) owned_total += int'(page_owned[p]);
+    head_held = held[oq_head_entry] +
+        int'(wr_upd_valid_b && wr_upd_alloc_b && (wr_upd_entry_b == oq_head_entry));
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      page_owned <= '0;
+      for (int e = 0; e < OQ_DEPTH; e++) held[e] <= 0;
+    end else begin
+      if (wr_alloc_a) begin
+        assert (!page_owned[pg_alloc_page])
+        else $error("page %0d allocated twice", pg_alloc_page);
+        page_owned[pg_alloc_page] <= 1'b1;
+      end
+      if (rd_free) begin
+        assert (page_owned[rd_free_page])
+        else $error("page %0d freed while not held", rd_free_page);
+        page_owned[rd_free_page] <= 1'b0;
+      end
+      for (int e = 0; e < OQ_DEPTH; e++) begin
+        held[e] <= held[e]
+            + int'(wr_upd_valid_b && wr_upd_alloc_b && (int'(wr_upd_entry_b) == e))
+            - int'(rd_free && (int'(oq_head_entry) == e));
+      end
+      if (rd_pop) begin
+        assert (held[oq_head_entry] == int'(rd_free))
+        else $error("entry %0d popped holding %0d pages", oq_head_entry, held[oq_head_entry]);
+      end
+    end
+  end
+
+  // free + held = PAGES, and every held page belongs to an entry
+  a_page_total :
+  assert property (@(posedge clk) disable iff (!rst_n) owned_total + int'(pg_free_count) == PAGES);
+  a_page_owner :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      owned_total == held_total + int'(wr_upd_valid_b && wr_upd_alloc_b));
+
+  // the head can always get a page, now or once the reader frees one of its own
+  a_head_reserve :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      oq_head_valid && !oq_head_eoj && !oq_head_dead |-> int'(pg_free_count) + head_held >= RESERVE);
+
+  // free list
+  a_alloc_nonempty :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_alloc_a |-> pg_free_count != 0);
+  a_free_not_full :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_free |-> int'(pg_free_count) < PAGES);
+
+  // order queue and line fifo
+  a_pop_nonempty :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_pop |-> oq_head_valid);
+  a_line_fifo_room :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_line_valid_r2 |-> int'(out_count) < OUT_DEPTH);
+
+  // one access per bank per cycle, reads on the phase bank
+  a_bank_read :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_ram_valid_r1 |-> rd_ram_bank_r1 == stg_phase);
+  a_bank_write :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_ram_valid_b |-> wr_ram_bank_b != stg_phase);
+
+  // sb handshake
+  a_sb_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) sb_valid && !sb_ready |=> sb_valid);
+  a_sb_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) sb_valid && !sb_ready |=> $stable(
+      {sb_data, sb_bytes, sb_slot, sb_eoj, sb_chunk_off, sb_dec_off}
+  ));
+  a_sb_bytes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sb_valid |-> (sb_eoj ? sb_bytes == 7'd0 : (sb_bytes != 7'd0 && sb_bytes <= 7'd64)));
+
+  // producers and order-queue pushes
+  a_pl_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) (pl_ready & ~pl_valid) == '0);
+  a_pl_one :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(pl_ready));
+  a_oq_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) oq_valid && !oq_ready |=>
+      oq_valid && $stable(
+      {oq_slot, oq_producer, oq_eoj, oq_hdr_off}
+  ));
+  a_oq_producer :
+  assert property (@(posedge clk) disable iff (!rst_n) oq_valid && !oq_eoj |-> oq_producer <= ENGINES);
+
+  generate
+    for (genvar p = 0; p < 9; p++) begin : g_pl
+      a_pl_hold :
+      assert property (@(posedge clk) disable iff (!rst_n) pl_valid[p] && !pl_ready[p] |=> pl_valid[p]);
+      a_pl_short_last :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          pl_valid[p] && (pl_bytes[p*8+:8] < 8'd128) |-> pl_last[p]);
+      a_pl_bytes :
+      assert property (@(posedge clk) disable iff (!rst_n) pl_valid[p] |-> pl_bytes[p*8+:8] <= 8'd128);
+    end
+  endgenerate
+
+endmodule
+
+bind hw_stg hw_stg_sva #(
+    .PAGES   (PAGES),
+    .PAGE_W  (PAGE_W),
+    .ENGINES (ENGINES),
+    .OQ_DEPTH(OQ_DEPTH),
+    .OQ_W    (OQ_W)
+) u_sva (.*);
