@@ -1,0 +1,118 @@
+module hw_hdr_sva (
+    input wire clk,
+    input wire rst_n,
+
+    input wire [ 3:0] job_kill,
+    input wire [ 3:0] hdr_busy,
+    input wire        rc_valid,
+    input wire        rc_ready,
+    input wire [ 1:0] rc_slot,
+    input wire [ 1:0] rc_type,
+    input wire [ 9:0] rc_len,
+    input wire        rc_half,
+    input wire [63:0] rc_first,
+    input wire [63:0] rc_delta,
+    input wire        rc_fixed,
+    input wire        rc_eoj,
+    input wire [31:0] rc_soff,
+    input wire [39:0] rc_doff,
+    input wire        rb_release,
+    input wire        rb_release_half,
+    input wire        hdr_err_valid,
+    input wire [ 7:0] hdr_err_code,
+
+    input wire       cmd_push,
+    input wire       cmd_in_ready,
+    input wire       cmd_pop,
+    input wire       cmd_out_valid,
+    input wire [2:0] cmd_count,
+    input wire       head_uses_half,
+    input wire       alloc_take,
+    input wire       alloc_half,
+    input wire [1:0] half_owned_q,
+    input wire [1:0] half_written_q,
+    input wire [1:0] half_issued_q,
+    input wire       wr_done,
+    input wire       wr_half,
+    input wire [7:0] win_count,
+    input wire [6:0] win_consume
+);
+
+  `include "hw_orc_defs.vh"
+  `include "hw_err.vh"
+  `include "hw_tok.vh"
+
+  localparam SVA_WIN_BYTES = 8'd192;
+  localparam SVA_CMD_DEPTH = 3'd4;
+
+  reg [HW_SLOT_W-1:0] sva_rc_slot_q;
+
+  always @(posedge clk) begin
+    sva_rc_slot_q <= rc_slot;
+  end
+
+  // run commands hold until accepted, unless their slot is killed
+  a_rc_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rc_valid && !rc_ready |=> job_kill[sva_rc_slot_q] || (rc_valid && $stable(
+      {rc_slot, rc_type, rc_len, rc_half, rc_first, rc_delta, rc_fixed, rc_eoj, rc_soff, rc_doff}
+  )));
+
+  a_rc_len :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rc_valid && !rc_eoj |-> (rc_len != 10'd0) && (rc_len <= 10'd512) &&
+      (rc_type != RUN_PATCHED));
+
+  a_rc_repeat_len :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rc_valid && !rc_eoj && (rc_type == RUN_SHORT_REPEAT) |-> (rc_len >= 10'd3) &&
+      (rc_len <= 10'd10));
+
+  a_rc_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) rc_valid |-> hdr_busy[rc_slot]);
+
+  // command queue
+  a_cmd_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) cmd_push |-> cmd_in_ready);
+
+  a_cmd_underflow :
+  assert property (@(posedge clk) disable iff (!rst_n) cmd_pop |-> cmd_out_valid);
+
+  a_cmd_count :
+  assert property (@(posedge clk) disable iff (!rst_n) cmd_count <= SVA_CMD_DEPTH);
+
+  // buffer halves
+  a_alloc_free :
+  assert property (@(posedge clk) disable iff (!rst_n) alloc_take |-> !half_owned_q[alloc_half]);
+
+  a_written_owned :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_done |-> half_owned_q[wr_half]);
+
+  a_issue_written :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rc_valid && head_uses_half |-> half_owned_q[rc_half] &&
+      (half_written_q[rc_half] || (wr_done && (wr_half == rc_half))));
+
+  a_release_issued :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rb_release && !(|job_kill) |-> half_issued_q[rb_release_half]);
+
+  // byte window
+  a_win_count :
+  assert property (@(posedge clk) disable iff (!rst_n) win_count <= SVA_WIN_BYTES);
+
+  a_win_consume :
+  assert property (@(posedge clk) disable iff (!rst_n) {1'b0, win_consume} <= win_count);
+
+  // errors
+  a_err_code :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    hdr_err_valid |-> (hdr_err_code == ERR_HDR_TRUNCATED) || (hdr_err_code == ERR_HDR_VARINT) ||
+      (hdr_err_code == ERR_HDR_PB_UNBUILT));
+
+  a_err_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) hdr_err_valid |=> !hdr_err_valid);
+
+endmodule
+
+bind hw_hdr hw_hdr_sva u_sva (.*);

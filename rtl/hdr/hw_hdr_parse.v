@@ -1,0 +1,492 @@
+module hw_hdr_parse (
+    clk,
+    rst_n,
+    win_data,
+    win_count,
+    win_slot,
+    win_head_doff,
+    win_head_soff,
+    win_soff_ok,
+    win_eoj,
+    win_eoj_slot,
+    win_eoj_soff,
+    win_eoj_doff,
+    win_consume,
+    win_eoj_pop,
+    job_signed,
+    job_kill,
+    cmd_ready,
+    cmd_push,
+    cmd_data,
+    alloc_ok,
+    alloc_half,
+    alloc_take,
+    step_valid,
+    step_slot,
+    step_half,
+    step_code,
+    step_index,
+    step_unzigzag,
+    step_negate,
+    step_last,
+    parse_held,
+    parse_slot,
+    err_valid,
+    err_slot,
+    err_code,
+    err_soff,
+    err_doff
+);
+
+  // shared definitions, most of them unused in this unit
+  /* verilator lint_off UNUSEDPARAM */
+  `include "hw_orc_defs.vh"
+  `include "hw_err.vh"
+  `include "hw_tok.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam CMD_W = 4 + HW_SLOT_W + 2 + HW_RUN_LEN_W + 2 * HW_VALUE_W + HW_SOFF_W + HW_DOFF_W;
+  localparam PARSE_BYTES = 12;
+  localparam WIN_COUNT_W = 8;
+  localparam STEP_BYTES_W = 7;
+  localparam STEPS_W = 7;
+  localparam WIDTH_W = 7;
+
+  localparam [1:0] ST_HEADER = 2'd0;
+  localparam [1:0] ST_VARINT = 2'd1;
+  localparam [1:0] ST_DATA = 2'd2;
+  localparam [1:0] ST_ERROR = 2'd3;
+
+  input wire clk;
+  input wire rst_n;
+  input wire [PARSE_BYTES*8-1:0] win_data;
+  input wire [WIN_COUNT_W-1:0] win_count;
+  input wire [HW_SLOT_W-1:0] win_slot;
+  input wire [HW_DOFF_W-1:0] win_head_doff;
+  input wire [HW_SOFF_W-1:0] win_head_soff;
+  input wire win_soff_ok;
+  input wire win_eoj;
+  input wire [HW_SLOT_W-1:0] win_eoj_slot;
+  input wire [HW_SOFF_W-1:0] win_eoj_soff;
+  input wire [HW_DOFF_W-1:0] win_eoj_doff;
+  output reg [6:0] win_consume;
+  output reg win_eoj_pop;
+  input wire [HW_SLOTS-1:0] job_signed;
+  input wire [HW_SLOTS-1:0] job_kill;
+  input wire cmd_ready;
+  output reg cmd_push;
+  output wire [CMD_W-1:0] cmd_data;
+  input wire alloc_ok;
+  input wire alloc_half;
+  output reg alloc_take;
+  output reg step_valid;
+  output wire [HW_SLOT_W-1:0] step_slot;
+  output wire step_half;
+  output wire [4:0] step_code;
+  output wire [HW_RUN_LEN_W-1:0] step_index;
+  output wire step_unzigzag;
+  output wire step_negate;
+  output wire step_last;
+  output wire parse_held;
+  output wire [HW_SLOT_W-1:0] parse_slot;
+  output wire err_valid;
+  output wire [HW_SLOT_W-1:0] err_slot;
+  output wire [7:0] err_code;
+  output wire [HW_SOFF_W-1:0] err_soff;
+  output wire [HW_DOFF_W-1:0] err_doff;
+
+  function [WIDTH_W-1:0] code_width;
+    input [4:0] code;
+    begin
+      case (code)
+        5'd24:   code_width = 7'd26;
+        5'd25:   code_width = 7'd28;
+        5'd26:   code_width = 7'd30;
+        5'd27:   code_width = 7'd32;
+        5'd28:   code_width = 7'd40;
+        5'd29:   code_width = 7'd48;
+        5'd30:   code_width = 7'd56;
+        5'd31:   code_width = 7'd64;
+        default: code_width = {2'b00, code} + 7'd1;
+      endcase
+    end
+  endfunction
+
+  function [HW_VALUE_W-1:0] unzigzag;
+    input [HW_VALUE_W-1:0] value;
+    begin
+      unzigzag = {1'b0, value[HW_VALUE_W-1:1]} ^ {HW_VALUE_W{value[0]}};
+    end
+  endfunction
+
+  reg [1:0] state_q;
+  reg [HW_SLOT_W-1:0] run_slot_q;
+  reg [HW_SOFF_W-1:0] run_soff_q;
+  reg [HW_DOFF_W-1:0] run_doff_q;
+  reg run_half_q;
+  reg run_started_q;
+  reg [1:0] run_type_q;
+  reg [HW_VALUE_W-1:0] run_slope_q;
+  reg run_buffer_q;
+  reg [4:0] run_code_q;
+  reg run_unzigzag_q;
+  reg run_negate_q;
+  reg [HW_RUN_LEN_W-1:0] run_len_q;
+  reg [HW_RUN_LEN_W-1:0] run_index_q;
+  reg [4:0] run_lanes_q;
+  reg [STEPS_W-1:0] run_steps_q;
+  reg [STEP_BYTES_W-1:0] run_step_bytes_q;
+  reg [STEP_BYTES_W-1:0] run_last_bytes_q;
+  reg [HW_VALUE_W-1:0] run_first_q;
+  reg err_valid_q;
+  reg [HW_SLOT_W-1:0] err_slot_q;
+  reg [7:0] err_code_q;
+  reg [HW_SOFF_W-1:0] err_soff_q;
+  reg [HW_DOFF_W-1:0] err_doff_q;
+
+  // header fields
+  wire [7:0] byte0 = win_data[7:0];
+  wire [7:0] byte1 = win_data[15:8];
+  wire [1:0] head_type = byte0[7:6];
+  wire [4:0] head_code = byte0[5:1];
+  wire [HW_RUN_LEN_W-1:0] head_len = {byte0[0], byte1} + 10'd1;
+  wire signed_job = job_signed[win_slot];
+  wire window_killed = job_kill[win_slot];
+
+  // short repeat
+  wire [2:0] repeat_size = byte0[5:3];
+  wire [WIN_COUNT_W-1:0] repeat_need = {5'd0, repeat_size} + 8'd2;
+  wire [HW_RUN_LEN_W-1:0] repeat_len = {7'd0, byte0[2:0]} + 10'd3;
+  wire [HW_VALUE_W-1:0] repeat_be;
+  wire [HW_VALUE_W-1:0] repeat_raw = repeat_be >> {~repeat_size, 3'b000};
+  wire [HW_VALUE_W-1:0] repeat_value = signed_job ? unzigzag(repeat_raw) : repeat_raw;
+
+  genvar gi;
+  generate
+    for (gi = 0; gi < 8; gi = gi + 1) begin : g_repeat
+      assign repeat_be[HW_VALUE_W-1-8*gi-:8] = win_data[8*(gi+1)+:8];
+    end
+  endgenerate
+
+  // base varint after a delta header, delta-base varint at the head
+  wire [7:0] base_avail = (win_count > 8'd2) ? win_count - 8'd2 : 8'd0;
+  wire base_found;
+  wire base_long;
+  wire [3:0] base_len;
+  wire [HW_VALUE_W-1:0] base_raw;
+  wire slope_found;
+  wire slope_long;
+  wire [3:0] slope_len;
+  wire [HW_VALUE_W-1:0] slope_raw;
+
+  hw_hdr_varint u_base (
+      .var_bytes(win_data[16+:80]),
+      .var_avail(base_avail),
+      .var_found(base_found),
+      .var_long (base_long),
+      .var_len  (base_len),
+      .var_value(base_raw)
+  );
+
+  hw_hdr_varint u_slope (
+      .var_bytes(win_data[0+:80]),
+      .var_avail(win_count),
+      .var_found(slope_found),
+      .var_long (slope_long),
+      .var_len  (slope_len),
+      .var_value(slope_raw)
+  );
+
+  wire [HW_VALUE_W-1:0] base_value = signed_job ? unzigzag(base_raw) : base_raw;
+  wire [HW_VALUE_W-1:0] slope_value = unzigzag(slope_raw);
+
+  // packed data geometry
+  wire head_delta = head_type == RUN_DELTA;
+  wire [HW_RUN_LEN_W-1:0] head_values = head_delta ? head_len - 10'd2 : head_len;
+  wire [WIDTH_W-1:0] head_width = code_width(head_code);
+  wire head_wide = head_code >= 5'd28;
+  wire [4:0] head_lanes = head_wide ? 5'd8 : 5'd16;
+  wire [STEPS_W-1:0] head_steps = head_wide ?
+      head_values[9:3] + {6'd0, |head_values[2:0]} :
+      {1'b0, head_values[9:4]} + {6'd0, |head_values[3:0]};
+  wire [3:0] head_rem = head_wide ? {1'b0, head_values[2:0]} : head_values[3:0];
+  wire [4:0] head_last_lanes = (head_rem == 4'd0) ? head_lanes : {1'b0, head_rem};
+  wire [9:0] head_last_bits = head_last_lanes * head_width;
+  wire [STEP_BYTES_W-1:0] head_last_bytes = head_last_bits[9:3] + {6'd0, |head_last_bits[2:0]};
+  wire [STEP_BYTES_W-1:0] head_step_bytes = head_wide ? head_width : {head_width[5:0], 1'b0};
+  wire head_buffer = !head_delta || ((head_code != 5'd0) && (head_len > 10'd2));
+
+  wire data_last = run_steps_q == {{(STEPS_W - 1) {1'b0}}, 1'b1};
+  wire [STEP_BYTES_W-1:0] data_need = data_last ? run_last_bytes_q : run_step_bytes_q;
+
+  // command fields
+  reg cmd_uses_half;
+  reg [HW_SLOT_W-1:0] cmd_slot;
+  reg [1:0] cmd_type;
+  reg [HW_RUN_LEN_W-1:0] cmd_len;
+  reg cmd_half;
+  reg [HW_VALUE_W-1:0] cmd_first;
+  reg [HW_VALUE_W-1:0] cmd_delta;
+  reg cmd_fixed;
+  reg cmd_eoj;
+  reg [HW_SOFF_W-1:0] cmd_soff;
+  reg [HW_DOFF_W-1:0] cmd_doff;
+
+  assign cmd_data = {
+    cmd_uses_half,
+    cmd_slot,
+    cmd_type,
+    cmd_len,
+    cmd_half,
+    cmd_first,
+    cmd_delta,
+    cmd_fixed,
+    cmd_eoj,
+    cmd_soff,
+    cmd_doff
+  };
+
+  // next action
+  reg [1:0] state_d;
+  reg head_take;
+  reg varint_take;
+  reg step_take;
+  reg fail;
+  reg fail_here;
+  reg [7:0] fail_code;
+
+  always @(*) begin
+    state_d = state_q;
+    win_consume = 7'd0;
+    win_eoj_pop = 1'b0;
+    cmd_push = 1'b0;
+    alloc_take = 1'b0;
+    step_valid = 1'b0;
+    head_take = 1'b0;
+    varint_take = 1'b0;
+    step_take = 1'b0;
+    fail = 1'b0;
+    fail_here = 1'b0;
+    fail_code = ERR_HDR_TRUNCATED;
+    cmd_uses_half = 1'b0;
+    cmd_slot = win_slot;
+    cmd_type = head_type;
+    cmd_len = head_len;
+    cmd_half = alloc_half;
+    cmd_first = {HW_VALUE_W{1'b0}};
+    cmd_delta = {HW_VALUE_W{1'b0}};
+    cmd_fixed = 1'b0;
+    cmd_eoj = 1'b0;
+    cmd_soff = win_head_soff;
+    cmd_doff = win_head_doff;
+
+    case (state_q)
+      ST_HEADER: begin
+        if (win_count == 8'd0) begin
+          if (win_eoj && cmd_ready) begin
+            cmd_push = 1'b1;
+            cmd_eoj = 1'b1;
+            cmd_slot = win_eoj_slot;
+            cmd_soff = win_eoj_soff;
+            cmd_doff = win_eoj_doff;
+            win_eoj_pop = 1'b1;
+          end
+        end else if (win_soff_ok && !window_killed) begin
+          case (head_type)
+            RUN_SHORT_REPEAT: begin
+              cmd_len   = repeat_len;
+              cmd_first = repeat_value;
+              if (win_count >= repeat_need) begin
+                if (cmd_ready) begin
+                  cmd_push = 1'b1;
+                  win_consume = repeat_need[6:0];
+                end
+              end else if (win_eoj) begin
+                fail = 1'b1;
+                fail_here = 1'b1;
+              end
+            end
+            RUN_DIRECT: begin
+              if (win_count >= 8'd2) begin
+                head_take = 1'b1;
+                win_consume = 7'd2;
+                state_d = ST_DATA;
+              end else if (win_eoj) begin
+                fail = 1'b1;
+                fail_here = 1'b1;
+              end
+            end
+            RUN_PATCHED: begin
+              fail = 1'b1;
+              fail_here = 1'b1;
+              fail_code = ERR_HDR_PB_UNBUILT;
+            end
+            default: begin
+              if (win_count >= 8'd2 && base_found) begin
+                head_take = 1'b1;
+                win_consume = {3'd0, base_len} + 7'd2;
+                state_d = ST_VARINT;
+              end else if (base_long) begin
+                fail = 1'b1;
+                fail_here = 1'b1;
+                fail_code = ERR_HDR_VARINT;
+              end else if (win_eoj) begin
+                fail = 1'b1;
+                fail_here = 1'b1;
+              end
+            end
+          endcase
+        end
+      end
+      ST_VARINT: begin
+        cmd_slot  = run_slot_q;
+        cmd_type  = RUN_DELTA;
+        cmd_len   = run_len_q;
+        cmd_first = run_first_q;
+        cmd_delta = slope_value;
+        cmd_fixed = 1'b1;
+        cmd_soff  = run_soff_q;
+        cmd_doff  = run_doff_q;
+        if (!window_killed) begin
+          if (slope_found) begin
+            if (run_buffer_q || cmd_ready) begin
+              cmd_push = !run_buffer_q;
+              varint_take = 1'b1;
+              win_consume = {3'd0, slope_len};
+              state_d = run_buffer_q ? ST_DATA : ST_HEADER;
+            end
+          end else if (slope_long) begin
+            fail = 1'b1;
+            fail_code = ERR_HDR_VARINT;
+          end else if (win_eoj) begin
+            fail = 1'b1;
+          end
+        end
+      end
+      ST_DATA: begin
+        cmd_uses_half = 1'b1;
+        cmd_slot = run_slot_q;
+        cmd_type = run_type_q;
+        cmd_len = run_len_q;
+        cmd_first = run_first_q;
+        cmd_delta = run_slope_q;
+        cmd_soff = run_soff_q;
+        cmd_doff = run_doff_q;
+        if (!window_killed) begin
+          // the command and the buffer half are taken with the first group, so that the
+          // next header can be parsed while hw_dec still holds both halves
+          if (win_count >= {1'b0, data_need}) begin
+            if (run_started_q || (cmd_ready && alloc_ok)) begin
+              cmd_push = !run_started_q;
+              alloc_take = !run_started_q;
+              step_valid = 1'b1;
+              step_take = 1'b1;
+              win_consume = data_need;
+              if (data_last) begin
+                state_d = ST_HEADER;
+              end
+            end
+          end else if (win_eoj) begin
+            fail = 1'b1;
+          end
+        end
+      end
+      default: begin
+        state_d = ST_ERROR;
+      end
+    endcase
+
+    if (fail) begin
+      state_d = ST_ERROR;
+    end
+  end
+
+  // run state
+  wire parse_killed = (state_q == ST_ERROR) ? job_kill[err_slot_q] :
+      (state_q != ST_HEADER) && job_kill[run_slot_q];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q <= ST_HEADER;
+      run_slot_q <= {HW_SLOT_W{1'b0}};
+      run_started_q <= 1'b0;
+    end else if (parse_killed) begin
+      state_q <= ST_HEADER;
+    end else begin
+      state_q <= state_d;
+      if (head_take) begin
+        run_slot_q <= win_slot;
+        run_started_q <= 1'b0;
+      end else if (alloc_take) begin
+        run_started_q <= 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (head_take) begin
+      run_soff_q <= win_head_soff;
+      run_doff_q <= win_head_doff;
+      run_type_q <= head_type;
+      run_buffer_q <= head_buffer;
+      run_code_q <= head_code;
+      run_unzigzag_q <= signed_job && !head_delta;
+      run_negate_q <= 1'b0;
+      run_len_q <= head_len;
+      run_index_q <= head_delta ? 10'd2 : 10'd0;
+      run_lanes_q <= head_lanes;
+      run_steps_q <= head_steps;
+      run_step_bytes_q <= head_step_bytes;
+      run_last_bytes_q <= head_last_bytes;
+      run_first_q <= base_value;
+    end
+    if (varint_take) begin
+      run_negate_q <= slope_raw[0];
+      run_slope_q  <= slope_value;
+    end
+    if (alloc_take) begin
+      run_half_q <= alloc_half;
+    end
+    if (step_take) begin
+      run_index_q <= run_index_q + {5'd0, run_lanes_q};
+      run_steps_q <= run_steps_q - {{(STEPS_W - 1) {1'b0}}, 1'b1};
+    end
+  end
+
+  // error report
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      err_valid_q <= 1'b0;
+      err_slot_q  <= {HW_SLOT_W{1'b0}};
+    end else begin
+      err_valid_q <= fail;
+      if (fail) begin
+        err_slot_q <= fail_here ? win_slot : run_slot_q;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (fail) begin
+      err_code_q <= fail_code;
+      err_soff_q <= fail_here ? win_head_soff : run_soff_q;
+      err_doff_q <= fail_here ? win_head_doff : run_doff_q;
+    end
+  end
+
+  assign step_slot = run_slot_q;
+  assign step_half = run_started_q ? run_half_q : alloc_half;
+  assign step_code = run_code_q;
+  assign step_index = run_index_q;
+  assign step_unzigzag = run_unzigzag_q;
+  assign step_negate = run_negate_q;
+  assign step_last = data_last;
+  assign parse_held = state_q != ST_HEADER;
+  assign parse_slot = (state_q == ST_ERROR) ? err_slot_q : run_slot_q;
+  assign err_valid = err_valid_q;
+  assign err_slot = err_slot_q;
+  assign err_code = err_code_q;
+  assign err_soff = err_soff_q;
+  assign err_doff = err_doff_q;
+
+endmodule
