@@ -15,10 +15,14 @@ all: lint elab test
 
 lint: lint-verilator lint-slang lint-format
 
+# UNUSEDPARAM is waived because the shared localparam include files define more names
+# than any one module uses
+VERILATOR_LINT = verilator --lint-only -Wall -Wno-UNUSEDPARAM
+
 lint-verilator:
 	@for b in $(BUILDS); do \
 	  echo "verilator lint $$b"; \
-	  verilator --lint-only -Wall -F rtl/hw_orc.f --top-module hw_orc $(call build_params,$$b) || exit 1; \
+	  $(VERILATOR_LINT) -F rtl/hw_orc.f --top-module hw_orc $(call build_params,$$b) || exit 1; \
 	done
 
 lint-slang:

@@ -2,29 +2,29 @@ module hw_orc #(
     parameter INF_ENABLE = 0,
     parameter FLT_ENABLE = 1
 ) (
-    input  wire         clk,
-    input  wire         rst_n,
+    input wire clk,
+    input wire rst_n,
 
     // register bus
-    input  wire [ 11:0] s_axil_awaddr,
-    input  wire [  2:0] s_axil_awprot,
-    input  wire         s_axil_awvalid,
-    output wire         s_axil_awready,
-    input  wire [ 31:0] s_axil_wdata,
-    input  wire [  3:0] s_axil_wstrb,
-    input  wire         s_axil_wvalid,
-    output wire         s_axil_wready,
-    output wire [  1:0] s_axil_bresp,
-    output wire         s_axil_bvalid,
-    input  wire         s_axil_bready,
-    input  wire [ 11:0] s_axil_araddr,
-    input  wire [  2:0] s_axil_arprot,
-    input  wire         s_axil_arvalid,
-    output wire         s_axil_arready,
-    output wire [ 31:0] s_axil_rdata,
-    output wire [  1:0] s_axil_rresp,
-    output wire         s_axil_rvalid,
-    input  wire         s_axil_rready,
+    input  wire [11:0] s_axil_awaddr,
+    input  wire [ 2:0] s_axil_awprot,
+    input  wire        s_axil_awvalid,
+    output wire        s_axil_awready,
+    input  wire [31:0] s_axil_wdata,
+    input  wire [ 3:0] s_axil_wstrb,
+    input  wire        s_axil_wvalid,
+    output wire        s_axil_wready,
+    output wire [ 1:0] s_axil_bresp,
+    output wire        s_axil_bvalid,
+    input  wire        s_axil_bready,
+    input  wire [11:0] s_axil_araddr,
+    input  wire [ 2:0] s_axil_arprot,
+    input  wire        s_axil_arvalid,
+    output wire        s_axil_arready,
+    output wire [31:0] s_axil_rdata,
+    output wire [ 1:0] s_axil_rresp,
+    output wire        s_axil_rvalid,
+    input  wire        s_axil_rready,
 
     // memory port
     output wire [  3:0] m_axi_awid,
@@ -61,160 +61,163 @@ module hw_orc #(
     input  wire         m_axi_rvalid,
     output wire         m_axi_rready,
 
-    output wire         irq
+    output wire irq
 );
 
-`include "hw_orc_defs.vh"
+  `include "hw_orc_defs.vh"
 
-  wire                                rst_sync_n;
+  wire                                    rst_sync_n;
 
   // per-slot job configuration
-  wire [      HW_SLOTS*HW_ADDR_W-1:0] job_stream_addr;
-  wire [     HW_SLOTS*HW_SOFF_W-1:0] job_stream_len;
-  wire [              HW_SLOTS-1:0] job_zlib;
-  wire [HW_SLOTS*HW_CHUNK_LEN_W-1:0] job_chunk_limit;
-  wire [            HW_SLOTS*2-1:0] job_width;
-  wire [              HW_SLOTS-1:0] job_signed;
-  wire [    HW_SLOTS*HW_COUNT_W-1:0] job_count;
-  wire [            HW_SLOTS*3-1:0] job_mode;
-  wire [            HW_SLOTS*3-1:0] job_op_a;
-  wire [            HW_SLOTS*3-1:0] job_op_b;
-  wire [    HW_SLOTS*HW_VALUE_W-1:0] job_bound_a;
-  wire [    HW_SLOTS*HW_VALUE_W-1:0] job_bound_b;
-  wire [HW_SLOTS*HW_ALIGN_ADDR_W-1:0] job_bmi_addr;
-  wire [              HW_SLOTS-1:0] job_kill;
+  wire [          HW_SLOTS*HW_ADDR_W-1:0] job_stream_addr;
+  wire [          HW_SLOTS*HW_SOFF_W-1:0] job_stream_len;
+  wire [                    HW_SLOTS-1:0] job_zlib;
+  wire [     HW_SLOTS*HW_CHUNK_LEN_W-1:0] job_chunk_limit;
+  wire [                  HW_SLOTS*2-1:0] job_width;
+  wire [                    HW_SLOTS-1:0] job_signed;
+  wire [         HW_SLOTS*HW_COUNT_W-1:0] job_count;
+  wire [                  HW_SLOTS*3-1:0] job_mode;
+  wire [                  HW_SLOTS*3-1:0] job_op_a;
+  wire [                  HW_SLOTS*3-1:0] job_op_b;
+  wire [         HW_SLOTS*HW_VALUE_W-1:0] job_bound_a;
+  wire [         HW_SLOTS*HW_VALUE_W-1:0] job_bound_b;
+  wire [    HW_SLOTS*HW_ALIGN_ADDR_W-1:0] job_bmi_addr;
+  wire [                    HW_SLOTS-1:0] job_kill;
 
   // job start
-  wire                                js_valid;
-  wire                                js_ready;
-  wire [             HW_SLOT_W-1:0] js_slot;
+  wire                                    js_valid;
+  wire                                    js_ready;
+  wire [                   HW_SLOT_W-1:0] js_slot;
 
   // teardown
-  wire [              HW_SLOTS-1:0] chk_busy;
-  wire [              HW_SLOTS-1:0] inf_busy;
-  wire [              HW_SLOTS-1:0] stg_busy;
-  wire [              HW_SLOTS-1:0] hdr_busy;
-  wire [              HW_SLOTS-1:0] dec_busy;
-  wire [              HW_SLOTS-1:0] flt_busy;
+  wire [                    HW_SLOTS-1:0] chk_busy;
+  wire [                    HW_SLOTS-1:0] inf_busy;
+  wire [                    HW_SLOTS-1:0] stg_busy;
+  wire [                    HW_SLOTS-1:0] hdr_busy;
+  wire [                    HW_SLOTS-1:0] dec_busy;
+  wire [                    HW_SLOTS-1:0] flt_busy;
 
   // error reports
-  wire                                chk_err_valid;
-  wire [             HW_SLOT_W-1:0] chk_err_slot;
-  wire [                       7:0] chk_err_code;
-  wire [             HW_SOFF_W-1:0] chk_err_soff;
-  wire                                inf_err_valid;
-  wire [             HW_SLOT_W-1:0] inf_err_slot;
-  wire [                       7:0] inf_err_code;
-  wire [             HW_SOFF_W-1:0] inf_err_soff;
-  wire                                stg_err_valid;
-  wire [             HW_SLOT_W-1:0] stg_err_slot;
-  wire [                       7:0] stg_err_code;
-  wire [             HW_SOFF_W-1:0] stg_err_soff;
-  wire [             HW_DOFF_W-1:0] stg_err_doff;
-  wire                                hdr_err_valid;
-  wire [             HW_SLOT_W-1:0] hdr_err_slot;
-  wire [                       7:0] hdr_err_code;
-  wire [             HW_SOFF_W-1:0] hdr_err_soff;
-  wire [             HW_DOFF_W-1:0] hdr_err_doff;
-  wire                                dec_err_valid;
-  wire [             HW_SLOT_W-1:0] dec_err_slot;
-  wire [                       7:0] dec_err_code;
-  wire [             HW_SOFF_W-1:0] dec_err_soff;
-  wire [             HW_DOFF_W-1:0] dec_err_doff;
-  wire                                stg_ecc_fixed;
-  wire [             HW_SLOT_W-1:0] stg_ecc_fixed_slot;
+  wire                                    chk_err_valid;
+  wire [                   HW_SLOT_W-1:0] chk_err_slot;
+  wire [                             7:0] chk_err_code;
+  wire [                   HW_SOFF_W-1:0] chk_err_soff;
+  wire                                    inf_err_valid;
+  wire [                   HW_SLOT_W-1:0] inf_err_slot;
+  wire [                             7:0] inf_err_code;
+  wire [                   HW_SOFF_W-1:0] inf_err_soff;
+  wire                                    stg_err_valid;
+  wire [                   HW_SLOT_W-1:0] stg_err_slot;
+  wire [                             7:0] stg_err_code;
+  wire [                   HW_SOFF_W-1:0] stg_err_soff;
+  wire [                   HW_DOFF_W-1:0] stg_err_doff;
+  wire                                    hdr_err_valid;
+  wire [                   HW_SLOT_W-1:0] hdr_err_slot;
+  wire [                             7:0] hdr_err_code;
+  wire [                   HW_SOFF_W-1:0] hdr_err_soff;
+  wire [                   HW_DOFF_W-1:0] hdr_err_doff;
+  wire                                    dec_err_valid;
+  wire [                   HW_SLOT_W-1:0] dec_err_slot;
+  wire [                             7:0] dec_err_code;
+  wire [                   HW_SOFF_W-1:0] dec_err_soff;
+  wire [                   HW_DOFF_W-1:0] dec_err_doff;
+  wire                                    stg_ecc_fixed;
+  wire [                   HW_SLOT_W-1:0] stg_ecc_fixed_slot;
 
   // read streamer clients
-  wire [            HW_CLIENTS-1:0] rd_req_valid;
-  wire [            HW_CLIENTS-1:0] rd_req_ready;
-  wire [  HW_CLIENTS*HW_ADDR_W-1:0] rd_req_addr;
-  wire [HW_CLIENTS*HW_RD_BEATS_W-1:0] rd_req_beats;
-  wire [  HW_CLIENTS*HW_SLOT_W-1:0] rd_req_slot;
-  wire [            HW_CLIENTS-1:0] rd_data_valid;
-  wire [            HW_CLIENTS-1:0] rd_data_ready;
-  wire [             HW_DATA_W-1:0] rd_data;
-  wire                                rd_data_last;
+  wire [                  HW_CLIENTS-1:0] rd_req_valid;
+  wire [                  HW_CLIENTS-1:0] rd_req_ready;
+  wire [        HW_CLIENTS*HW_ADDR_W-1:0] rd_req_addr;
+  wire [    HW_CLIENTS*HW_RD_BEATS_W-1:0] rd_req_beats;
+  wire [        HW_CLIENTS*HW_SLOT_W-1:0] rd_req_slot;
+  wire [                  HW_CLIENTS-1:0] rd_data_valid;
+  wire [                  HW_CLIENTS-1:0] rd_data_ready;
+  wire [                   HW_DATA_W-1:0] rd_data;
+  wire                                    rd_data_last;
 
   // order queue
-  wire                                oq_valid;
-  wire                                oq_ready;
-  wire [             HW_SLOT_W-1:0] oq_slot;
-  wire [             HW_PROD_W-1:0] oq_producer;
-  wire                                oq_eoj;
-  wire [             HW_SOFF_W-1:0] oq_hdr_off;
+  wire                                    oq_valid;
+  wire                                    oq_ready;
+  wire [                   HW_SLOT_W-1:0] oq_slot;
+  wire [                   HW_PROD_W-1:0] oq_producer;
+  wire                                    oq_eoj;
+  wire [                   HW_SOFF_W-1:0] oq_hdr_off;
 
   // staging producers, index 0 is the bypass
-  wire [          HW_PRODUCERS-1:0] pl_valid;
-  wire [          HW_PRODUCERS-1:0] pl_ready;
-  wire [ HW_PRODUCERS*HW_LINE_W-1:0] pl_data;
+  wire [                HW_PRODUCERS-1:0] pl_valid;
+  wire [                HW_PRODUCERS-1:0] pl_ready;
+  wire [      HW_PRODUCERS*HW_LINE_W-1:0] pl_data;
   wire [HW_PRODUCERS*HW_LINE_BYTES_W-1:0] pl_bytes;
-  wire [          HW_PRODUCERS-1:0] pl_last;
+  wire [                HW_PRODUCERS-1:0] pl_last;
 
   // inflate tickets
-  wire                                tk_valid;
-  wire                                tk_ready;
-  wire [                       2:0] tk_engine;
-  wire [             HW_SLOT_W-1:0] tk_slot;
-  wire [             HW_ADDR_W-1:0] tk_addr;
-  wire [        HW_CHUNK_LEN_W-1:0] tk_len;
-  wire [        HW_CHUNK_LEN_W-1:0] tk_limit;
-  wire [             HW_SOFF_W-1:0] tk_hdr_off;
-  wire [            HW_ENGINES-1:0] inf_idle;
+  // the build without inflate has no ticket sink
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                                    tk_valid;
+  wire                                    tk_ready;
+  wire [                             2:0] tk_engine;
+  wire [                   HW_SLOT_W-1:0] tk_slot;
+  wire [                   HW_ADDR_W-1:0] tk_addr;
+  wire [              HW_CHUNK_LEN_W-1:0] tk_len;
+  wire [              HW_CHUNK_LEN_W-1:0] tk_limit;
+  wire [                   HW_SOFF_W-1:0] tk_hdr_off;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [                  HW_ENGINES-1:0] inf_idle;
 
   // staged byte stream
-  wire                                sb_valid;
-  wire                                sb_ready;
-  wire [             HW_DATA_W-1:0] sb_data;
-  wire [                       6:0] sb_bytes;
-  wire [             HW_SLOT_W-1:0] sb_slot;
-  wire                                sb_eoj;
-  wire [             HW_SOFF_W-1:0] sb_chunk_off;
-  wire [             HW_DOFF_W-1:0] sb_dec_off;
+  wire                                    sb_valid;
+  wire                                    sb_ready;
+  wire [                   HW_DATA_W-1:0] sb_data;
+  wire [                             6:0] sb_bytes;
+  wire [                   HW_SLOT_W-1:0] sb_slot;
+  wire                                    sb_eoj;
+  wire [                   HW_SOFF_W-1:0] sb_chunk_off;
+  wire [                   HW_DOFF_W-1:0] sb_dec_off;
 
   // run commands and run buffer
-  wire                                rc_valid;
-  wire                                rc_ready;
-  wire [             HW_SLOT_W-1:0] rc_slot;
-  wire [                       1:0] rc_type;
-  wire [          HW_RUN_LEN_W-1:0] rc_len;
-  wire                                rc_half;
-  wire [            HW_VALUE_W-1:0] rc_first;
-  wire [            HW_VALUE_W-1:0] rc_delta;
-  wire                                rc_fixed;
-  wire                                rc_eoj;
-  wire [             HW_SOFF_W-1:0] rc_soff;
-  wire [             HW_DOFF_W-1:0] rc_doff;
-  wire                                rb_rd_en;
-  wire                                rb_rd_half;
-  wire [                       4:0] rb_rd_group;
-  wire [   HW_LANES*HW_VALUE_W-1:0] rb_rd_data;
-  wire                                rb_release;
-  wire                                rb_release_half;
+  wire                                    rc_valid;
+  wire                                    rc_ready;
+  wire [                   HW_SLOT_W-1:0] rc_slot;
+  wire [                             1:0] rc_type;
+  wire [                HW_RUN_LEN_W-1:0] rc_len;
+  wire                                    rc_half;
+  wire [                  HW_VALUE_W-1:0] rc_first;
+  wire [                  HW_VALUE_W-1:0] rc_delta;
+  wire                                    rc_fixed;
+  wire                                    rc_eoj;
+  wire [                   HW_SOFF_W-1:0] rc_soff;
+  wire [                   HW_DOFF_W-1:0] rc_doff;
+  wire                                    rb_rd_en;
+  wire                                    rb_rd_half;
+  wire [                             4:0] rb_rd_group;
+  wire [         HW_LANES*HW_VALUE_W-1:0] rb_rd_data;
+  wire                                    rb_release;
+  wire                                    rb_release_half;
 
   // decoded values
-  wire                                dv_valid;
-  wire                                dv_ready;
-  wire [   HW_LANES*HW_VALUE_W-1:0] dv_data;
-  wire [         HW_LANE_CNT_W-1:0] dv_count;
-  wire [            HW_COUNT_W-1:0] dv_row;
-  wire [             HW_SLOT_W-1:0] dv_slot;
-  wire                                dv_eoj;
+  wire                                    dv_valid;
+  wire                                    dv_ready;
+  wire [         HW_LANES*HW_VALUE_W-1:0] dv_data;
+  wire [               HW_LANE_CNT_W-1:0] dv_count;
+  wire [                  HW_COUNT_W-1:0] dv_row;
+  wire [                   HW_SLOT_W-1:0] dv_slot;
+  wire                                    dv_eoj;
 
   // output and bitmap beats
-  wire                                ob_valid;
-  wire                                ob_ready;
-  wire [             HW_DATA_W-1:0] ob_data;
-  wire [                       6:0] ob_bytes;
-  wire [             HW_SLOT_W-1:0] ob_slot;
-  wire                                ob_eoj;
-  wire [            HW_COUNT_W-1:0] ob_values;
-  wire [            HW_COUNT_W-1:0] ob_rows;
-  wire                                bb_valid;
-  wire                                bb_ready;
-  wire [             HW_DATA_W-1:0] bb_data;
-  wire [                       6:0] bb_bytes;
-  wire [             HW_SLOT_W-1:0] bb_slot;
-  wire                                bb_eoj;
+  wire                                    ob_valid;
+  wire                                    ob_ready;
+  wire [                   HW_DATA_W-1:0] ob_data;
+  wire [                             6:0] ob_bytes;
+  wire [                   HW_SLOT_W-1:0] ob_slot;
+  wire                                    ob_eoj;
+  wire [                  HW_COUNT_W-1:0] ob_values;
+  wire [                  HW_COUNT_W-1:0] ob_rows;
+  wire                                    bb_valid;
+  wire                                    bb_ready;
+  wire [                   HW_DATA_W-1:0] bb_data;
+  wire [                             6:0] bb_bytes;
+  wire [                   HW_SLOT_W-1:0] bb_slot;
+  wire                                    bb_eoj;
 
   hw_rst_sync u_rst_sync (
       .clk      (clk),

@@ -1,2 +1,5 @@
+hw_job_rr.v
 hw_job_rd.v
+hw_job_wbuf.v
+hw_job_wmux.v
 hw_job_wr.v

@@ -4,7 +4,10 @@ module hw_rst_sync (
     output wire rst_out_n
 );
 
+  // the synchronizer output is the async reset of the logic it serves
+  /* verilator lint_off SYNCASYNCNET */
   reg [1:0] sync_q;
+  /* verilator lint_on SYNCASYNCNET */
 
   // asserts asynchronously, releases after two clock edges
   always @(posedge clk or negedge rst_in_n) begin
