@@ -4,7 +4,8 @@ BUILD_DIR ?= $(CURDIR)/build
 PYTHON ?= python3
 export TMPDIR ?= /tmp
 
-build_params = -GINF_ENABLE=$(patsubst inf%,%,$(word 1,$(subst _, ,$(1)))) -GFLT_ENABLE=$(patsubst flt%,%,$(word 2,$(subst _, ,$(1))))
+# shell fragment: parameters of build $$b
+PARAMS = inf=$${b\#inf}; inf=$${inf%%_*}; flt=$${b\#\#*flt}; params="-GINF_ENABLE=$$inf -GFLT_ENABLE=$$flt"
 
 RTL_FILES = $(shell find rtl -name '*.v' | sort)
 SVA_FILES = $(wildcard dv/sva/*.sv)
@@ -21,24 +22,26 @@ VERILATOR_LINT = verilator --lint-only -Wall -Wno-UNUSEDPARAM
 
 lint-verilator:
 	@for b in $(BUILDS); do \
-	  echo "verilator lint $$b"; \
-	  $(VERILATOR_LINT) -F rtl/hw_orc.f --top-module hw_orc $(call build_params,$$b) || exit 1; \
+	  $(PARAMS); echo "verilator lint $$b"; \
+	  $(VERILATOR_LINT) -F rtl/hw_orc.f --top-module hw_orc $$params || exit 1; \
 	done
 
 lint-slang:
 	@for b in $(BUILDS); do \
-	  echo "slang $$b"; \
-	  slang -q -F rtl/hw_orc.f --top hw_orc $(call build_params,$$b) || exit 1; \
+	  $(PARAMS); echo "slang $$b"; \
+	  slang -q -F rtl/hw_orc.f --top hw_orc $$params || exit 1; \
 	done
 
 lint-format:
-	verible-verilog-format --verify $(RTL_FILES)
+	@status=0; for f in $(RTL_FILES); do \
+	  verible-verilog-format --verify $$f >/dev/null 2>&1 || { echo "not formatted: $$f"; status=1; }; \
+	done; exit $$status
 
 elab:
 	@mkdir -p $(BUILD_DIR)/elab
 	@for b in $(BUILDS); do \
-	  echo "yosys elab $$b"; \
-	  yosys -q -l $(BUILD_DIR)/elab/$$b.log -p "read_slang -F rtl/hw_orc.f --top hw_orc $(call build_params,$$b); script scripts/elab.ys" >/dev/null || exit 1; \
+	  $(PARAMS); echo "yosys elab $$b"; \
+	  yosys -q -l $(BUILD_DIR)/elab/$$b.log -p "read_slang -F rtl/hw_orc.f --top hw_orc $$params; script scripts/elab.ys" >/dev/null || exit 1; \
 	done
 
 test: test-model test-unit test-top
