@@ -109,6 +109,21 @@ Bypass lines (``bp_*``, producer 0) carry up to 128 body bytes packed from byte 
 ``bp_bytes`` (0 to 128) and ``bp_last`` on the chunk's last line. The bypass realigns the
 stream at up to 64 bytes per cycle.
 
+Inflate engines (hw_inf)
+------------------------
+
+hw_inf holds eight engines. hw_chk hands a compressed chunk to an idle engine with a
+ticket (``tk_*``: engine, slot, body address and length, chunk-size limit, header offset).
+The engine fetches the body through its own read client (1 + engine) into an input FIFO
+of at least two bursts, decodes raw Deflate stored, fixed and dynamic blocks, and writes
+its output as 128-byte lines to its staging producer port (1 + engine). A literal/length
+symbol is decoded per cycle through a table built per dynamic block, with a second lookup
+for codes longer than the table index. Each entry holds the total bits the symbol
+consumes, and the table RAM's address register is the only register in the bit-pointer
+loop. Matches copy up to 8 bytes per cycle from a 32 KiB one-port history of 16-byte lines.
+Errors are reported on ``inf_err_*`` with the stream offset of the fault, and a killed
+chunk is closed with an empty ``pl_last`` line.
+
 Staging (hw_stg)
 ----------------
 
@@ -116,6 +131,10 @@ The order queue (64 entries) holds every chunk and end of job in stream order. E
 has the slot, producer, header offset, first page, write position, byte count and done
 flag. A producer writes the lines of its current chunk, which is its oldest unfinished
 entry, on ``pl_valid[p]`` / ``pl_ready[p]`` with ``pl_data``, ``pl_bytes`` and ``pl_last``.
+Lines carry no slot, so a producer ends every chunk it was given with a ``pl_last`` line,
+also when the chunk's job is killed: it then stops sending the chunk's data and closes it
+with a line of 0 bytes. Entries pushed while their slot's kill is high are discarded, and
+no line may follow them.
 
 Pages are 1 KiB (eight lines) from a pool of 256 with a free list and a next-page link per
 page. A producer takes a page when its current page is full. When the pool is down to the
