@@ -1,1 +1,3 @@
+hw_chk_rd.v
+hw_chk_pack.v
 hw_chk.v
