@@ -661,7 +661,6 @@ module hw_chk #(
 
   // bypass lines
   wire [HW_SLOTS-1:0] pk_busy;
-  wire pk_rot_busy;
 
   hw_chk_pack u_pack (
       .clk          (clk),

@@ -38,7 +38,10 @@ module hw_dec (
     dec_err_doff
 );
 
+  // shared definitions, most of them unused in this unit
+  /* verilator lint_off UNUSEDPARAM */
   `include "hw_orc_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
 
   input wire clk;
   input wire rst_n;
@@ -77,5 +80,276 @@ module hw_dec (
   output wire [7:0] dec_err_code;
   output wire [HW_SOFF_W-1:0] dec_err_soff;
   output wire [HW_DOFF_W-1:0] dec_err_doff;
+
+
+  localparam LANES_W = HW_LANES * HW_VALUE_W;
+  localparam ROW_END_W = HW_COUNT_W + 1;
+  localparam QUEUE_DEPTH = 16;
+  localparam QUEUE_ADDR_W = 4;
+  localparam CREDIT_W = QUEUE_ADDR_W + 1;
+
+  // queue token fields
+  localparam TOKEN_DATA_LSB = 0;
+  localparam TOKEN_COUNT_LSB = TOKEN_DATA_LSB + LANES_W;
+  localparam TOKEN_ROW_LSB = TOKEN_COUNT_LSB + HW_LANE_CNT_W;
+  localparam TOKEN_SLOT_LSB = TOKEN_ROW_LSB + HW_COUNT_W;
+  localparam TOKEN_EOJ_BIT = TOKEN_SLOT_LSB + HW_SLOT_W;
+  localparam TOKEN_W = TOKEN_EOJ_BIT + 1;
+
+  // fields carried beside the partial-sum tree
+  localparam META_DOFF_LSB = 0;
+  localparam META_SOFF_LSB = META_DOFF_LSB + HW_DOFF_W;
+  localparam META_ALLOW_LSB = META_SOFF_LSB + HW_SOFF_W;
+  localparam META_MASK_LSB = META_ALLOW_LSB + HW_LANES;
+  localparam META_SHORT_BIT = META_MASK_LSB + HW_LANES;
+  localparam META_OVER_BIT = META_SHORT_BIT + 1;
+  localparam META_ROW_LSB = META_OVER_BIT + 1;
+  localparam META_COUNT_LSB = META_ROW_LSB + HW_COUNT_W;
+  localparam META_EOJ_BIT = META_COUNT_LSB + HW_LANE_CNT_W;
+  localparam META_SLOT_LSB = META_EOJ_BIT + 1;
+  localparam META_W = META_SLOT_LSB + HW_SLOT_W;
+
+  // sequencer
+  wire credit_ok;
+  wire issue;
+  wire [HW_SLOT_W-1:0] issue_slot;
+  wire op_valid_s1;
+  wire [HW_SLOT_W-1:0] op_slot_s1;
+  wire op_eoj_s1;
+  wire op_repeat_s1;
+  wire op_delta_s1;
+  wire op_fixed_s1;
+  wire op_first_group_s1;
+  wire [HW_LANE_CNT_W-1:0] op_count_s1;
+  wire [HW_COUNT_W-1:0] op_row_s1;
+  wire [ROW_END_W-1:0] op_row_end_s1;
+  wire [HW_VALUE_W-1:0] op_value_s1;
+  wire [HW_VALUE_W-1:0] op_step_s1;
+  wire [HW_SOFF_W-1:0] op_soff_s1;
+  wire [HW_DOFF_W-1:0] op_doff_s1;
+  wire [HW_SLOTS-1:0] seq_busy;
+
+  hw_dec_seq u_seq (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .rc_valid         (rc_valid),
+      .rc_ready         (rc_ready),
+      .rc_slot          (rc_slot),
+      .rc_type          (rc_type),
+      .rc_len           (rc_len),
+      .rc_half          (rc_half),
+      .rc_first         (rc_first),
+      .rc_delta         (rc_delta),
+      .rc_fixed         (rc_fixed),
+      .rc_eoj           (rc_eoj),
+      .rc_soff          (rc_soff),
+      .rc_doff          (rc_doff),
+      .credit_ok        (credit_ok),
+      .job_kill         (job_kill),
+      .rb_rd_en         (rb_rd_en),
+      .rb_rd_half       (rb_rd_half),
+      .rb_rd_group      (rb_rd_group),
+      .rb_release       (rb_release),
+      .rb_release_half  (rb_release_half),
+      .issue            (issue),
+      .issue_slot       (issue_slot),
+      .op_valid_s1      (op_valid_s1),
+      .op_slot_s1       (op_slot_s1),
+      .op_eoj_s1        (op_eoj_s1),
+      .op_repeat_s1     (op_repeat_s1),
+      .op_delta_s1      (op_delta_s1),
+      .op_fixed_s1      (op_fixed_s1),
+      .op_first_group_s1(op_first_group_s1),
+      .op_count_s1      (op_count_s1),
+      .op_row_s1        (op_row_s1),
+      .op_row_end_s1    (op_row_end_s1),
+      .op_value_s1      (op_value_s1),
+      .op_step_s1       (op_step_s1),
+      .op_soff_s1       (op_soff_s1),
+      .op_doff_s1       (op_doff_s1),
+      .seq_busy         (seq_busy)
+  );
+
+  // count checks
+  wire [HW_COUNT_W-1:0] count_limit;
+  wire [HW_LANE_CNT_W-1:0] count_room;
+  wire count_over;
+  wire count_short;
+  wire [HW_LANES-1:0] count_mask;
+  wire [HW_LANES-1:0] allow_mask;
+  wire [META_W-1:0] op_meta_s1;
+
+  assign count_limit = job_count[op_slot_s1*HW_COUNT_W+:HW_COUNT_W];
+  assign count_over  = !op_eoj_s1 && (op_row_end_s1 > {1'b0, count_limit});
+  assign count_short = op_eoj_s1 && (op_row_s1 < count_limit);
+
+  // lanes below the count that remains, exact whenever count_over is set
+  assign count_room  = count_limit[HW_LANE_CNT_W-1:0] - op_row_s1[HW_LANE_CNT_W-1:0];
+
+  genvar i;
+  generate
+    for (i = 0; i < HW_LANES; i = i + 1) begin : g_mask
+      assign count_mask[i] = (op_count_s1 > i);
+      assign allow_mask[i] = count_over ? (count_room > i) : count_mask[i];
+    end
+  endgenerate
+
+  assign op_meta_s1 = {
+    op_slot_s1,
+    op_eoj_s1,
+    op_count_s1,
+    op_row_s1,
+    count_over,
+    count_short,
+    count_mask,
+    allow_mask,
+    op_soff_s1,
+    op_doff_s1
+  };
+
+  // partial-sum tree and running sum
+  wire sum_valid_s7;
+  wire [LANES_W-1:0] sum_data_s7;
+  wire [META_W-1:0] sum_meta_s7;
+
+  hw_dec_delta #(
+      .META_W(META_W)
+  ) u_delta (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .op_valid_s1      (op_valid_s1),
+      .op_repeat_s1     (op_repeat_s1),
+      .op_delta_s1      (op_delta_s1),
+      .op_fixed_s1      (op_fixed_s1),
+      .op_first_group_s1(op_first_group_s1),
+      .op_count_s1      (op_count_s1),
+      .op_value_s1      (op_value_s1),
+      .op_step_s1       (op_step_s1),
+      .op_meta_s1       (op_meta_s1),
+      .rb_rd_data       (rb_rd_data),
+      .sum_valid_s7     (sum_valid_s7),
+      .sum_data_s7      (sum_data_s7),
+      .sum_meta_s7      (sum_meta_s7)
+  );
+
+  // width and count faults
+  wire push_valid;
+  wire [LANES_W-1:0] push_data;
+  wire [HW_LANE_CNT_W-1:0] push_count;
+  wire [HW_COUNT_W-1:0] push_row;
+  wire [HW_SLOT_W-1:0] push_slot;
+  wire push_eoj;
+  wire drop;
+  wire [HW_SLOT_W-1:0] drop_slot;
+  wire [HW_SLOTS-1:0] err_held;
+
+  hw_dec_check u_check (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .chk_valid_s7     (sum_valid_s7),
+      .chk_data_s7      (sum_data_s7),
+      .chk_slot_s7      (sum_meta_s7[META_SLOT_LSB+:HW_SLOT_W]),
+      .chk_eoj_s7       (sum_meta_s7[META_EOJ_BIT]),
+      .chk_count_s7     (sum_meta_s7[META_COUNT_LSB+:HW_LANE_CNT_W]),
+      .chk_row_s7       (sum_meta_s7[META_ROW_LSB+:HW_COUNT_W]),
+      .chk_over_s7      (sum_meta_s7[META_OVER_BIT]),
+      .chk_short_s7     (sum_meta_s7[META_SHORT_BIT]),
+      .chk_count_mask_s7(sum_meta_s7[META_MASK_LSB+:HW_LANES]),
+      .chk_allow_mask_s7(sum_meta_s7[META_ALLOW_LSB+:HW_LANES]),
+      .chk_soff_s7      (sum_meta_s7[META_SOFF_LSB+:HW_SOFF_W]),
+      .chk_doff_s7      (sum_meta_s7[META_DOFF_LSB+:HW_DOFF_W]),
+      .job_width        (job_width),
+      .job_signed       (job_signed),
+      .job_kill         (job_kill),
+      .push_valid       (push_valid),
+      .push_data        (push_data),
+      .push_count       (push_count),
+      .push_row         (push_row),
+      .push_slot        (push_slot),
+      .push_eoj         (push_eoj),
+      .drop             (drop),
+      .drop_slot        (drop_slot),
+      .err_held         (err_held),
+      .dec_err_valid    (dec_err_valid),
+      .dec_err_slot     (dec_err_slot),
+      .dec_err_code     (dec_err_code),
+      .dec_err_soff     (dec_err_soff),
+      .dec_err_doff     (dec_err_doff)
+  );
+
+  // output queue
+  wire [TOKEN_W-1:0] push_token;
+  wire queue_valid;
+  wire queue_ready;
+  wire [TOKEN_W-1:0] queue_token;
+  wire [HW_SLOT_W-1:0] queue_slot;
+  wire queue_pop;
+
+  assign push_token = {push_eoj, push_slot, push_row, push_count, push_data};
+
+  hw_dec_queue #(
+      .WIDTH (TOKEN_W),
+      .DEPTH (QUEUE_DEPTH),
+      .ADDR_W(QUEUE_ADDR_W)
+  ) u_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (push_valid),
+      .in_data  (push_token),
+      .out_valid(queue_valid),
+      .out_ready(queue_ready),
+      .out_data (queue_token)
+  );
+
+  // a killed job's tokens are discarded at the head
+  assign queue_slot = queue_token[TOKEN_SLOT_LSB+:HW_SLOT_W];
+  assign queue_ready = dv_ready || job_kill[queue_slot];
+  assign queue_pop = queue_valid && queue_ready;
+
+  assign dv_valid = queue_valid && !job_kill[queue_slot];
+  assign dv_data = queue_token[TOKEN_DATA_LSB+:LANES_W];
+  assign dv_count = queue_token[TOKEN_COUNT_LSB+:HW_LANE_CNT_W];
+  assign dv_row = queue_token[TOKEN_ROW_LSB+:HW_COUNT_W];
+  assign dv_slot = queue_slot;
+  assign dv_eoj = queue_token[TOKEN_EOJ_BIT];
+
+  // credits, one per group from issue until it leaves the queue or is dropped
+  reg [CREDIT_W-1:0] credit_used_q;
+  reg [CREDIT_W-1:0] credit_held_q [0:HW_SLOTS-1];
+
+  assign credit_ok = (credit_used_q < QUEUE_DEPTH);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      credit_used_q <= {CREDIT_W{1'b0}};
+    end else begin
+      credit_used_q <= credit_used_q + {{(CREDIT_W - 1) {1'b0}}, issue} -
+          {{(CREDIT_W - 1) {1'b0}}, drop} - {{(CREDIT_W - 1) {1'b0}}, queue_pop};
+    end
+  end
+
+  genvar s;
+  generate
+    for (s = 0; s < HW_SLOTS; s = s + 1) begin : g_slot
+      wire slot_issue;
+      wire slot_drop;
+      wire slot_pop;
+
+      assign slot_issue = issue && (issue_slot == s);
+      assign slot_drop  = drop && (drop_slot == s);
+      assign slot_pop   = queue_pop && (queue_slot == s);
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          credit_held_q[s] <= {CREDIT_W{1'b0}};
+        end else begin
+          credit_held_q[s] <= credit_held_q[s] + {{(CREDIT_W - 1) {1'b0}}, slot_issue} -
+              {{(CREDIT_W - 1) {1'b0}}, slot_drop} - {{(CREDIT_W - 1) {1'b0}}, slot_pop};
+        end
+      end
+
+      assign dec_busy[s] = seq_busy[s] || err_held[s] || (credit_held_q[s] != {CREDIT_W{1'b0}});
+    end
+  endgenerate
 
 endmodule

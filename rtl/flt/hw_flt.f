@@ -1,1 +1,2 @@
+hw_flt_pack.v
 hw_flt.v

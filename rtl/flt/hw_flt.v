@@ -46,7 +46,10 @@ module hw_flt #(
     bb_eoj
 );
 
+  // shared definitions, most of them unused in this unit
+  /* verilator lint_off UNUSEDPARAM */
   `include "hw_orc_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
 
   input wire clk;
   input wire rst_n;
@@ -91,5 +94,154 @@ module hw_flt #(
   output wire [6:0] bb_bytes;
   output wire [HW_SLOT_W-1:0] bb_slot;
   output wire bb_eoj;
+
+
+  localparam HELD_W = 2;
+
+  // output queue fields
+  localparam BEAT_DATA_LSB = 0;
+  localparam BEAT_BYTES_LSB = BEAT_DATA_LSB + HW_DATA_W;
+  localparam BEAT_VALUES_LSB = BEAT_BYTES_LSB + 7;
+  localparam BEAT_ROWS_LSB = BEAT_VALUES_LSB + HW_COUNT_W;
+  localparam BEAT_SLOT_LSB = BEAT_ROWS_LSB + HW_COUNT_W;
+  localparam BEAT_EOJ_BIT = BEAT_SLOT_LSB + HW_SLOT_W;
+  localparam BEAT_W = BEAT_EOJ_BIT + 1;
+  localparam BEAT_DEPTH = 2;
+
+  // the predicate, bitmap-in reader and bitmap-out writer are not built yet
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire filter_unused;
+  assign filter_unused = ^{
+    FLT_ENABLE != 0,
+    job_signed,
+    job_count,
+    job_mode,
+    job_op_a,
+    job_op_b,
+    job_bound_a,
+    job_bound_b,
+    job_bmi_addr,
+    rd_req_ready,
+    rd_data_valid,
+    rd_data,
+    rd_data_last,
+    bb_ready
+  };
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign rd_req_valid = 1'b0;
+  assign rd_req_addr = {HW_ADDR_W{1'b0}};
+  assign rd_req_beats = {HW_RD_BEATS_W{1'b0}};
+  assign rd_req_slot = {HW_SLOT_W{1'b0}};
+  assign rd_data_ready = 1'b1;
+  assign bb_valid = 1'b0;
+  assign bb_data = {HW_DATA_W{1'b0}};
+  assign bb_bytes = 7'd0;
+  assign bb_slot = {HW_SLOT_W{1'b0}};
+  assign bb_eoj = 1'b0;
+
+  // value selection, mode none selects every value
+  wire pk_valid;
+  wire pk_ready;
+
+  assign pk_valid = dv_valid && !job_kill[dv_slot];
+  assign dv_ready = pk_ready || job_kill[dv_slot];
+
+  // packer
+  wire bt_valid;
+  wire bt_ready;
+  wire [HW_DATA_W-1:0] bt_data;
+  wire [6:0] bt_bytes;
+  wire [HW_SLOT_W-1:0] bt_slot;
+  wire bt_eoj;
+  wire [HW_COUNT_W-1:0] bt_values;
+  wire [HW_COUNT_W-1:0] bt_rows;
+  wire [HW_SLOTS-1:0] pack_busy;
+
+  hw_flt_pack u_pack (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .pk_valid (pk_valid),
+      .pk_ready (pk_ready),
+      .pk_data  (dv_data),
+      .pk_count (dv_count),
+      .pk_slot  (dv_slot),
+      .pk_eoj   (dv_eoj),
+      .pk_values(dv_row),
+      .job_width(job_width),
+      .job_kill (job_kill),
+      .bt_valid (bt_valid),
+      .bt_ready (bt_ready),
+      .bt_data  (bt_data),
+      .bt_bytes (bt_bytes),
+      .bt_slot  (bt_slot),
+      .bt_eoj   (bt_eoj),
+      .bt_values(bt_values),
+      .bt_rows  (bt_rows),
+      .pack_busy(pack_busy)
+  );
+
+  // output queue
+  wire [BEAT_W-1:0] beat_in;
+  wire beat_valid;
+  wire beat_ready;
+  wire [BEAT_W-1:0] beat_out;
+  wire [HW_SLOT_W-1:0] beat_slot;
+  wire beat_push;
+  wire beat_pop;
+
+  assign beat_in = {bt_eoj, bt_slot, bt_rows, bt_values, bt_bytes, bt_data};
+
+  // occupancy is tracked per slot below, so the fifo count is left open
+  /* verilator lint_off PINCONNECTEMPTY */
+  hw_fifo #(
+      .WIDTH  (BEAT_W),
+      .DEPTH  (BEAT_DEPTH),
+      .DEPTH_W(1)
+  ) u_beat (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .fifo_flush(1'b0),
+      .in_valid  (bt_valid),
+      .in_ready  (bt_ready),
+      .in_data   (beat_in),
+      .out_valid (beat_valid),
+      .out_ready (beat_ready),
+      .out_data  (beat_out),
+      .fifo_count()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  // a killed job's beats are discarded at the head
+  assign beat_slot = beat_out[BEAT_SLOT_LSB+:HW_SLOT_W];
+  assign beat_ready = ob_ready || job_kill[beat_slot];
+  assign beat_push = bt_valid && bt_ready;
+  assign beat_pop = beat_valid && beat_ready;
+
+  assign ob_valid = beat_valid && !job_kill[beat_slot];
+  assign ob_data = beat_out[BEAT_DATA_LSB+:HW_DATA_W];
+  assign ob_bytes = beat_out[BEAT_BYTES_LSB+:7];
+  assign ob_slot = beat_slot;
+  assign ob_eoj = beat_out[BEAT_EOJ_BIT];
+  assign ob_values = beat_out[BEAT_VALUES_LSB+:HW_COUNT_W];
+  assign ob_rows = beat_out[BEAT_ROWS_LSB+:HW_COUNT_W];
+
+  genvar s;
+  generate
+    for (s = 0; s < HW_SLOTS; s = s + 1) begin : g_slot
+      reg [HELD_W-1:0] beat_held_q;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          beat_held_q <= {HELD_W{1'b0}};
+        end else begin
+          beat_held_q <= beat_held_q + {{(HELD_W - 1) {1'b0}}, beat_push && (bt_slot == s)} -
+              {{(HELD_W - 1) {1'b0}}, beat_pop && (beat_slot == s)};
+        end
+      end
+
+      assign flt_busy[s] = pack_busy[s] || (beat_held_q != {HELD_W{1'b0}});
+    end
+  endgenerate
 
 endmodule

@@ -1,0 +1,177 @@
+module hw_dec_sva (
+    input wire clk,
+    input wire rst_n,
+    input wire rc_valid,
+    input wire rc_ready,
+    input wire [1:0] rc_slot,
+    input wire [1:0] rc_type,
+    input wire [9:0] rc_len,
+    input wire rc_half,
+    input wire [63:0] rc_first,
+    input wire [63:0] rc_delta,
+    input wire rc_fixed,
+    input wire rc_eoj,
+    input wire rb_rd_en,
+    input wire rb_rd_half,
+    input wire rb_release,
+    input wire rb_release_half,
+    input wire [127:0] job_count,
+    input wire [3:0] job_kill,
+    input wire [3:0] dec_busy,
+    input wire dv_valid,
+    input wire dv_ready,
+    input wire [1023:0] dv_data,
+    input wire [4:0] dv_count,
+    input wire [31:0] dv_row,
+    input wire [1:0] dv_slot,
+    input wire dv_eoj,
+    input wire dec_err_valid,
+    input wire [1:0] dec_err_slot,
+    input wire [7:0] dec_err_code,
+    input wire credit_ok,
+    input wire [4:0] credit_used,
+    input wire issue,
+    input wire push_valid,
+    input wire [4:0] queue_stored,
+    input wire queue_fetch,
+    input wire queue_landing,
+    input wire queue_hold_ready,
+    input wire [3:0] err_held
+);
+
+  localparam QUEUE_DEPTH = 5'd16;
+  localparam SLOTS = 4;
+
+  wire [31:0] dv_limit = job_count[dv_slot*32+:32];
+
+  // run commands from the parser
+  // a command of a killed slot may be withdrawn
+  rc_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) rc_valid && !rc_ready |=> job_kill[$past(
+      rc_slot
+  )] || (rc_valid && $stable(
+      {rc_slot, rc_type, rc_len, rc_half, rc_first, rc_delta, rc_fixed, rc_eoj}
+  )));
+
+  rc_length :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rc_valid && !rc_eoj |-> (rc_len >= 10'd1) && (rc_len <= 10'd512));
+
+  // run buffer
+  release_with_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rb_release |-> rb_rd_en && (rb_release_half == rb_rd_half));
+
+  read_with_credit :
+  assert property (@(posedge clk) disable iff (!rst_n) rb_rd_en |-> issue && credit_ok);
+
+  // decoded values, a killed job's token may be withdrawn
+  dv_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    dv_valid && !dv_ready |=>
+      job_kill[dv_slot] || (dv_valid && $stable(
+      {dv_data, dv_count, dv_row, dv_slot, dv_eoj}
+  )));
+
+  dv_shape :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    dv_valid |-> (dv_eoj ? (dv_count == 5'd0) : ((dv_count >= 5'd1) && (dv_count <= 5'd16))));
+
+  dv_within_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    dv_valid && !dv_eoj |-> ({1'b0, dv_row} + {28'd0, dv_count}) <= {1'b0, dv_limit});
+
+  dv_eoj_complete :
+  assert property (@(posedge clk) disable iff (!rst_n) dv_valid && dv_eoj |-> dv_row == dv_limit);
+
+  dv_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) dv_valid |-> dec_busy[dv_slot]);
+
+  // rows follow on within each job
+  reg [31:0] next_row_q[0:SLOTS-1];
+
+  genvar s;
+  generate
+    for (s = 0; s < SLOTS; s = s + 1) begin : g_row
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          next_row_q[s] <= 32'd0;
+        end else if (job_kill[s]) begin
+          next_row_q[s] <= 32'd0;
+        end else if (dv_valid && dv_ready && (dv_slot == s)) begin
+          next_row_q[s] <= dv_eoj ? 32'd0 : dv_row + {27'd0, dv_count};
+        end
+      end
+    end
+  endgenerate
+
+  dv_row_order :
+  assert property (@(posedge clk) disable iff (!rst_n) dv_valid |-> dv_row == next_row_q[dv_slot]);
+
+  // errors
+  err_code :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    dec_err_valid |-> (dec_err_code == 8'h50) || (dec_err_code == 8'h51) || (dec_err_code == 8'h52));
+
+  err_once :
+  assert property (@(posedge clk) disable iff (!rst_n) dec_err_valid |=> err_held[$past(
+      dec_err_slot
+  )] || job_kill[$past(
+      dec_err_slot
+  )]);
+
+  // credits and queue
+  credit_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) credit_used <= QUEUE_DEPTH);
+
+  queue_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) push_valid |-> queue_stored < QUEUE_DEPTH);
+
+  queue_underflow :
+  assert property (@(posedge clk) disable iff (!rst_n) queue_fetch |-> queue_stored != 5'd0);
+
+  hold_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) queue_landing |-> queue_hold_ready);
+
+endmodule
+
+bind hw_dec hw_dec_sva u_sva (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .rc_valid        (rc_valid),
+    .rc_ready        (rc_ready),
+    .rc_slot         (rc_slot),
+    .rc_type         (rc_type),
+    .rc_len          (rc_len),
+    .rc_half         (rc_half),
+    .rc_first        (rc_first),
+    .rc_delta        (rc_delta),
+    .rc_fixed        (rc_fixed),
+    .rc_eoj          (rc_eoj),
+    .rb_rd_en        (rb_rd_en),
+    .rb_rd_half      (rb_rd_half),
+    .rb_release      (rb_release),
+    .rb_release_half (rb_release_half),
+    .job_count       (job_count),
+    .job_kill        (job_kill),
+    .dec_busy        (dec_busy),
+    .dv_valid        (dv_valid),
+    .dv_ready        (dv_ready),
+    .dv_data         (dv_data),
+    .dv_count        (dv_count),
+    .dv_row          (dv_row),
+    .dv_slot         (dv_slot),
+    .dv_eoj          (dv_eoj),
+    .dec_err_valid   (dec_err_valid),
+    .dec_err_slot    (dec_err_slot),
+    .dec_err_code    (dec_err_code),
+    .credit_ok       (credit_ok),
+    .credit_used     (credit_used_q),
+    .issue           (issue),
+    .push_valid      (push_valid),
+    .queue_stored    (u_queue.stored_q),
+    .queue_fetch     (u_queue.fetch),
+    .queue_landing   (u_queue.fetch_pending_q),
+    .queue_hold_ready(u_queue.u_hold.in_ready),
+    .err_held        (err_held)
+);

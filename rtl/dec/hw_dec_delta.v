@@ -1,0 +1,185 @@
+module hw_dec_delta #(
+    parameter META_W = 8
+) (
+    clk,
+    rst_n,
+    op_valid_s1,
+    op_repeat_s1,
+    op_delta_s1,
+    op_fixed_s1,
+    op_first_group_s1,
+    op_count_s1,
+    op_value_s1,
+    op_step_s1,
+    op_meta_s1,
+    rb_rd_data,
+    sum_valid_s7,
+    sum_data_s7,
+    sum_meta_s7
+);
+
+  // shared definitions, most of them unused in this unit
+  /* verilator lint_off UNUSEDPARAM */
+  `include "hw_orc_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam LANES_W = HW_LANES * HW_VALUE_W;
+  localparam TREE_LEVELS = 4;
+  localparam LAST_LANE = HW_LANES - 1;
+
+  input wire clk;
+  input wire rst_n;
+  input wire op_valid_s1;
+  input wire op_repeat_s1;
+  input wire op_delta_s1;
+  input wire op_fixed_s1;
+  input wire op_first_group_s1;
+  input wire [HW_LANE_CNT_W-1:0] op_count_s1;
+  input wire [HW_VALUE_W-1:0] op_value_s1;
+  input wire [HW_VALUE_W-1:0] op_step_s1;
+  input wire [META_W-1:0] op_meta_s1;
+  input wire [LANES_W-1:0] rb_rd_data;
+  output reg sum_valid_s7;
+  output reg [LANES_W-1:0] sum_data_s7;
+  output reg [META_W-1:0] sum_meta_s7;
+
+  // lane inputs
+  reg lane_valid_s2;
+  reg lane_delta_s2;
+  reg lane_first_group_s2;
+  reg [LANES_W-1:0] lane_data_s2;
+  reg [META_W-1:0] lane_meta_s2;
+  wire [LANES_W-1:0] lane_data_d;
+
+  genvar i;
+  genvar k;
+  generate
+    for (i = 0; i < HW_LANES; i = i + 1) begin : g_lane
+      wire lane_active;
+      wire lane_takes_value;
+      wire lane_takes_step;
+
+      assign lane_active = (op_count_s1 > i);
+      assign lane_takes_value = op_repeat_s1 || (op_delta_s1 && op_first_group_s1 && (i == 0));
+      assign lane_takes_step = op_delta_s1 && ((op_first_group_s1 && (i == 1)) || op_fixed_s1);
+
+      assign lane_data_d[i*HW_VALUE_W+:HW_VALUE_W] = !lane_active ? {HW_VALUE_W{1'b0}} :
+          lane_takes_value ? op_value_s1 : lane_takes_step ? op_step_s1 :
+          rb_rd_data[i*HW_VALUE_W+:HW_VALUE_W];
+    end
+  endgenerate
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lane_valid_s2 <= 1'b0;
+    end else begin
+      lane_valid_s2 <= op_valid_s1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (op_valid_s1) begin
+      lane_delta_s2 <= op_delta_s1;
+      lane_first_group_s2 <= op_first_group_s1;
+      lane_data_s2 <= lane_data_d;
+      lane_meta_s2 <= op_meta_s1;
+    end
+  end
+
+  // partial-sum tree, other run types pass through unchanged
+  wire tree_valid[0:TREE_LEVELS];
+  wire tree_delta[0:TREE_LEVELS];
+  wire tree_first_group[0:TREE_LEVELS];
+  wire [LANES_W-1:0] tree_data[0:TREE_LEVELS];
+  wire [META_W-1:0] tree_meta[0:TREE_LEVELS];
+
+  assign tree_valid[0] = lane_valid_s2;
+  assign tree_delta[0] = lane_delta_s2;
+  assign tree_first_group[0] = lane_first_group_s2;
+  assign tree_data[0] = lane_data_s2;
+  assign tree_meta[0] = lane_meta_s2;
+
+  generate
+    for (k = 0; k < TREE_LEVELS; k = k + 1) begin : g_level
+      localparam DISTANCE = 1 << k;
+
+      reg level_valid_q;
+      reg level_delta_q;
+      reg level_first_group_q;
+      reg [LANES_W-1:0] level_data_q;
+      reg [META_W-1:0] level_meta_q;
+      wire [LANES_W-1:0] level_sum;
+
+      for (i = 0; i < HW_LANES; i = i + 1) begin : g_add
+        if (i < DISTANCE) begin : g_pass
+          assign level_sum[i*HW_VALUE_W+:HW_VALUE_W] = tree_data[k][i*HW_VALUE_W+:HW_VALUE_W];
+        end else begin : g_sum
+          wire [HW_VALUE_W-1:0] addend;
+
+          assign addend = tree_delta[k] ? tree_data[k][(i-DISTANCE)*HW_VALUE_W+:HW_VALUE_W] :
+              {HW_VALUE_W{1'b0}};
+          assign level_sum[i*HW_VALUE_W+:HW_VALUE_W] =
+              tree_data[k][i*HW_VALUE_W+:HW_VALUE_W] + addend;
+        end
+      end
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          level_valid_q <= 1'b0;
+        end else begin
+          level_valid_q <= tree_valid[k];
+        end
+      end
+
+      always @(posedge clk) begin
+        if (tree_valid[k]) begin
+          level_delta_q <= tree_delta[k];
+          level_first_group_q <= tree_first_group[k];
+          level_data_q <= level_sum;
+          level_meta_q <= tree_meta[k];
+        end
+      end
+
+      assign tree_valid[k+1] = level_valid_q;
+      assign tree_delta[k+1] = level_delta_q;
+      assign tree_first_group[k+1] = level_first_group_q;
+      assign tree_data[k+1] = level_data_q;
+      assign tree_meta[k+1] = level_meta_q;
+    end
+  endgenerate
+
+  // running sum, the only one-cycle loop
+  reg [HW_VALUE_W-1:0] run_sum_q;
+  wire [HW_VALUE_W-1:0] run_base;
+  wire [LANES_W-1:0] run_data;
+
+  assign run_base = (tree_delta[TREE_LEVELS] && !tree_first_group[TREE_LEVELS]) ? run_sum_q :
+      {HW_VALUE_W{1'b0}};
+
+  generate
+    for (i = 0; i < HW_LANES; i = i + 1) begin : g_run
+      assign run_data[i*HW_VALUE_W+:HW_VALUE_W] =
+          tree_data[TREE_LEVELS][i*HW_VALUE_W+:HW_VALUE_W] + run_base;
+    end
+  endgenerate
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      run_sum_q <= {HW_VALUE_W{1'b0}};
+      sum_valid_s7 <= 1'b0;
+    end else begin
+      sum_valid_s7 <= tree_valid[TREE_LEVELS];
+      if (tree_valid[TREE_LEVELS] && tree_delta[TREE_LEVELS]) begin
+        run_sum_q <= run_data[LAST_LANE*HW_VALUE_W+:HW_VALUE_W];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (tree_valid[TREE_LEVELS]) begin
+      sum_data_s7 <= run_data;
+      sum_meta_s7 <= tree_meta[TREE_LEVELS];
+    end
+  end
+
+endmodule
