@@ -635,6 +635,7 @@ module hw_chk #(
   assign chk_err_soff  = err_soff_q;
 
   // closing line of a killed stored chunk
+  wire pk_rot_busy;
   reg  bp_accepted_q;
   reg  bp_final_q;
   wire bp_load = oq_load_open || oq_load_store;
