@@ -1,5 +1,5 @@
 # shipped builds: INF_ENABLE and FLT_ENABLE per name
-BUILDS ?= inf0_flt1 inf0_flt0
+BUILDS ?= inf1_flt1 inf1_flt0 inf0_flt1 inf0_flt0
 BUILD_DIR ?= $(CURDIR)/build
 PYTHON ?= python3
 export TMPDIR ?= /tmp
@@ -10,7 +10,7 @@ PARAMS = inf=$${b\#inf}; inf=$${inf%%_*}; flt=$${b\#\#*flt}; params="-GINF_ENABL
 RTL_FILES = $(shell find rtl -name '*.v' | sort)
 SVA_FILES = $(wildcard dv/sva/*.sv)
 
-.PHONY: all lint lint-verilator lint-slang lint-format elab test test-model test-unit test-top rate mutants mutants-draw clean
+.PHONY: all lint lint-verilator lint-slang lint-format elab test test-model test-unit test-top rate mutants mutants-draw synth clean
 
 all: lint elab test
 
@@ -41,7 +41,7 @@ elab:
 	@mkdir -p $(BUILD_DIR)/elab
 	@for b in $(BUILDS); do \
 	  $(PARAMS); echo "yosys elab $$b"; \
-	  yosys -q -l $(BUILD_DIR)/elab/$$b.log -p "read_slang -F rtl/hw_orc.f --top hw_orc $$params; script scripts/elab.ys" >/dev/null || exit 1; \
+	  yosys -q -l $(BUILD_DIR)/elab/$$b.log -p "read_slang -F rtl/hw_orc.f $(wildcard rtl/lib/macros/*.v) --top hw_orc $$params; script scripts/elab.ys" >/dev/null || exit 1; \
 	done
 
 test: test-model test-unit test-top
@@ -61,6 +61,9 @@ rate:
 
 mutants:
 	$(PYTHON) dv/mutants/run.py --build-dir $(BUILD_DIR)/mutants
+
+synth:
+	$(MAKE) -C syn synth BUILD_DIR=$(BUILD_DIR)/synth
 
 clean:
 	rm -rf $(BUILD_DIR)

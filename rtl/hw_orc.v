@@ -1,5 +1,5 @@
 module hw_orc #(
-    parameter INF_ENABLE = 0,
+    parameter INF_ENABLE = 1,
     parameter FLT_ENABLE = 1
 ) (
     input wire clk,
@@ -406,9 +406,43 @@ module hw_orc #(
       .chk_err_soff   (chk_err_soff)
   );
 
-  // build without inflate: no engine ever takes a ticket or produces a line
+  // inflate engines, or in the build without them no engine ever takes a ticket
   generate
-    if (INF_ENABLE == 0) begin : g_no_inf
+    if (INF_ENABLE != 0) begin : g_inf
+      hw_inf u_inf (
+          .clk(clk),
+          .rst_n(rst_sync_n),
+          .tk_valid(tk_valid),
+          .tk_ready(tk_ready),
+          .tk_engine(tk_engine),
+          .tk_slot(tk_slot),
+          .tk_addr(tk_addr),
+          .tk_len(tk_len),
+          .tk_limit(tk_limit),
+          .tk_hdr_off(tk_hdr_off),
+          .inf_idle(inf_idle),
+          .job_kill(job_kill),
+          .inf_busy(inf_busy),
+          .rd_req_valid(rd_req_valid[HW_CLIENT_BITMAP-1:HW_CLIENT_ENGINE0]),
+          .rd_req_ready(rd_req_ready[HW_CLIENT_BITMAP-1:HW_CLIENT_ENGINE0]),
+          .rd_req_addr(rd_req_addr[HW_CLIENT_BITMAP*HW_ADDR_W-1:HW_CLIENT_ENGINE0*HW_ADDR_W]),
+          .rd_req_beats (rd_req_beats[HW_CLIENT_BITMAP*HW_RD_BEATS_W-1:HW_CLIENT_ENGINE0*HW_RD_BEATS_W]),
+          .rd_req_slot(rd_req_slot[HW_CLIENT_BITMAP*HW_SLOT_W-1:HW_CLIENT_ENGINE0*HW_SLOT_W]),
+          .rd_data_valid(rd_data_valid[HW_CLIENT_BITMAP-1:HW_CLIENT_ENGINE0]),
+          .rd_data_ready(rd_data_ready[HW_CLIENT_BITMAP-1:HW_CLIENT_ENGINE0]),
+          .rd_data(rd_data),
+          .rd_data_last(rd_data_last),
+          .pl_valid(pl_valid[HW_PRODUCERS-1:HW_PROD_ENGINE0]),
+          .pl_ready(pl_ready[HW_PRODUCERS-1:HW_PROD_ENGINE0]),
+          .pl_data(pl_data[HW_PRODUCERS*HW_LINE_W-1:HW_PROD_ENGINE0*HW_LINE_W]),
+          .pl_bytes(pl_bytes[HW_PRODUCERS*HW_LINE_BYTES_W-1:HW_PROD_ENGINE0*HW_LINE_BYTES_W]),
+          .pl_last(pl_last[HW_PRODUCERS-1:HW_PROD_ENGINE0]),
+          .inf_err_valid(inf_err_valid),
+          .inf_err_slot(inf_err_slot),
+          .inf_err_code(inf_err_code),
+          .inf_err_soff(inf_err_soff)
+      );
+    end else begin : g_no_inf
       assign tk_ready = 1'b0;
       assign inf_idle = {HW_ENGINES{1'b0}};
       assign inf_busy = {HW_SLOTS{1'b0}};

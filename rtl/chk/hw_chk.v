@@ -167,6 +167,7 @@ module hw_chk #(
   reg oq_eoj_q;
   reg [HW_SOFF_W-1:0] oq_hdr_off_q;
   reg tk_valid_q;
+  reg tk_pend_q;
   reg [2:0] tk_engine_q;
   reg [HW_SLOT_W-1:0] tk_slot_q;
   reg [HW_ADDR_W-1:0] tk_addr_q;
@@ -317,7 +318,8 @@ module hw_chk #(
   wire [ERR_CODE_W-1:0] check_code = hdr_over_q ? ERR_CHUNK_OVER_LIMIT :
       (check_past ? ERR_CHUNK_PAST_END : ERR_CHUNK_NO_INFLATE);
   wire check_store = !check_error && hdr_stored_q && !hdr_empty_q && !oq_valid_q;
-  wire check_ticket = !check_error && !hdr_stored_q && !oq_valid_q && !tk_valid_q && (|eng_free);
+  wire check_ticket = !check_error && !hdr_stored_q && !oq_valid_q && !tk_valid_q &&
+      !tk_pend_q && (|eng_free);
   wire check_skip = !check_error && hdr_stored_q && hdr_empty_q;
 
   // walker
@@ -576,11 +578,17 @@ module hw_chk #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tk_valid_q <= 1'b0;
+      tk_pend_q  <= 1'b0;
       eng_sent_q <= {HW_ENGINES{1'b0}};
     end else begin
+      // the ticket follows its accepted entry and is never withdrawn, so the engine always
+      // closes the entry, also when the job is killed meanwhile
       if (oq_load_ticket) begin
-        tk_valid_q <= 1'b1;
-      end else if (tk_valid_q && (tk_ready || job_kill[tk_slot_q])) begin
+        tk_pend_q <= 1'b1;
+      end else if (tk_pend_q && oq_valid_q && (oq_ready || job_kill[oq_slot_q])) begin
+        tk_pend_q  <= 1'b0;
+        tk_valid_q <= oq_ready && !job_kill[oq_slot_q];
+      end else if (tk_valid_q && tk_ready) begin
         tk_valid_q <= 1'b0;
       end
       for (n = 0; n < HW_ENGINES; n = n + 1) begin
@@ -695,7 +703,7 @@ module hw_chk #(
   generate
     for (g = 0; g < HW_SLOTS; g = g + 1) begin : g_busy
       assign chk_busy[g] = (walk_active && (walk_slot_q == g)) ||
-          (oq_valid_q && (oq_slot_q == g)) || (tk_valid_q && (tk_slot_q == g)) || pk_busy[g] ||
+          (oq_valid_q && (oq_slot_q == g)) || ((tk_valid_q || tk_pend_q) && (tk_slot_q == g)) || pk_busy[g] ||
           ((walk_state_q == W_KILL) && bp_open && (walk_slot_q == g));
     end
   endgenerate

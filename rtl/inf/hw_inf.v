@@ -32,7 +32,10 @@ module hw_inf (
     inf_err_soff
 );
 
+  /* verilator lint_off UNUSEDPARAM */
   `include "hw_orc_defs.vh"
+  `include "hw_err.vh"
+  /* verilator lint_on UNUSEDPARAM */
 
   input wire clk;
   input wire rst_n;
@@ -61,7 +64,10 @@ module hw_inf (
   input wire [HW_ENGINES-1:0] rd_data_valid;
   output wire [HW_ENGINES-1:0] rd_data_ready;
   input wire [HW_DATA_W-1:0] rd_data;
+  // bursts are counted in beats, so the last flag is not needed
+  /* verilator lint_off UNUSEDSIGNAL */
   input wire rd_data_last;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // staging producers 1 to 8, engine e on index e
   output wire [HW_ENGINES-1:0] pl_valid;
@@ -75,5 +81,122 @@ module hw_inf (
   output wire [HW_SLOT_W-1:0] inf_err_slot;
   output wire [7:0] inf_err_code;
   output wire [HW_SOFF_W-1:0] inf_err_soff;
+
+  genvar e;
+  integer n;
+
+  // tickets: a ticket of a slot being killed still starts its engine, which closes the chunk
+  wire [HW_ENGINES-1:0] en_idle;
+  wire [HW_ENGINES*HW_SLOT_W-1:0] en_slot;
+  wire [HW_ENGINES-1:0] en_start;
+  wire tk_take = tk_valid && tk_ready;
+
+  assign tk_ready = en_idle[tk_engine];
+  assign inf_idle = en_idle;
+
+  // busy per slot, from the engine state registers
+  reg [HW_SLOTS-1:0] inf_busy_any;
+
+  always @(*) begin
+    inf_busy_any = {HW_SLOTS{1'b0}};
+    for (n = 0; n < HW_ENGINES; n = n + 1) begin
+      if (!en_idle[n]) begin
+        inf_busy_any[en_slot[n*HW_SLOT_W+:HW_SLOT_W]] = 1'b1;
+      end
+    end
+  end
+
+  assign inf_busy = inf_busy_any;
+
+  // error reports, one per cycle, round robin over the waiting engines
+  wire [HW_ENGINES-1:0] en_err_valid;
+  wire [HW_ENGINES*ERR_CODE_W-1:0] en_err_code;
+  wire [HW_ENGINES*HW_SOFF_W-1:0] en_err_soff;
+  reg [HW_ENGINES-1:0] err_above_q;
+  wire [HW_ENGINES-1:0] err_upper = en_err_valid & err_above_q;
+  wire [HW_ENGINES-1:0] err_pick = (|err_upper) ? err_upper : en_err_valid;
+  wire [HW_ENGINES-1:0] err_grant = err_pick & (~err_pick + 1'b1);
+  reg err_valid_q;
+  reg [HW_SLOT_W-1:0] err_slot_q;
+  reg [ERR_CODE_W-1:0] err_code_q;
+  reg [HW_SOFF_W-1:0] err_soff_q;
+  reg [HW_SLOT_W-1:0] err_slot_sel;
+  reg [ERR_CODE_W-1:0] err_code_sel;
+  reg [HW_SOFF_W-1:0] err_soff_sel;
+
+  always @(*) begin
+    err_slot_sel = {HW_SLOT_W{1'b0}};
+    err_code_sel = {ERR_CODE_W{1'b0}};
+    err_soff_sel = {HW_SOFF_W{1'b0}};
+    for (n = 0; n < HW_ENGINES; n = n + 1) begin
+      if (err_grant[n]) begin
+        err_slot_sel = err_slot_sel | en_slot[n*HW_SLOT_W+:HW_SLOT_W];
+        err_code_sel = err_code_sel | en_err_code[n*ERR_CODE_W+:ERR_CODE_W];
+        err_soff_sel = err_soff_sel | en_err_soff[n*HW_SOFF_W+:HW_SOFF_W];
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      err_above_q <= {HW_ENGINES{1'b0}};
+      err_valid_q <= 1'b0;
+      err_slot_q  <= {HW_SLOT_W{1'b0}};
+      err_code_q  <= ERR_NONE;
+      err_soff_q  <= {HW_SOFF_W{1'b0}};
+    end else begin
+      err_valid_q <= |err_grant;
+      if (|err_grant) begin
+        err_above_q <= ~(err_grant | (err_grant - 1'b1));
+        err_slot_q  <= err_slot_sel;
+        err_code_q  <= err_code_sel;
+        err_soff_q  <= err_soff_sel;
+      end
+    end
+  end
+
+  assign inf_err_valid = err_valid_q;
+  assign inf_err_slot  = err_slot_q;
+  assign inf_err_code  = err_code_q;
+  assign inf_err_soff  = err_soff_q;
+
+  // engines
+  generate
+    for (e = 0; e < HW_ENGINES; e = e + 1) begin : g_engine
+      assign en_start[e] = tk_take && (tk_engine == e);
+
+      hw_inf_engine u_engine (
+          .clk          (clk),
+          .rst_n        (rst_n),
+          .en_start     (en_start[e]),
+          .en_slot      (tk_slot),
+          .en_addr      (tk_addr),
+          .en_len       (tk_len),
+          .en_limit     (tk_limit),
+          .en_hdr_off   (tk_hdr_off),
+          .job_kill     (job_kill),
+          .en_idle      (en_idle[e]),
+          .en_slot_q    (en_slot[e*HW_SLOT_W+:HW_SLOT_W]),
+          .rd_req_valid (rd_req_valid[e]),
+          .rd_req_ready (rd_req_ready[e]),
+          .rd_req_addr  (rd_req_addr[e*HW_ADDR_W+:HW_ADDR_W]),
+          .rd_req_beats (rd_req_beats[e*HW_RD_BEATS_W+:HW_RD_BEATS_W]),
+          .rd_data_valid(rd_data_valid[e]),
+          .rd_data_ready(rd_data_ready[e]),
+          .rd_data      (rd_data),
+          .pl_valid     (pl_valid[e]),
+          .pl_ready     (pl_ready[e]),
+          .pl_data      (pl_data[e*HW_LINE_W+:HW_LINE_W]),
+          .pl_bytes     (pl_bytes[e*HW_LINE_BYTES_W+:HW_LINE_BYTES_W]),
+          .pl_last      (pl_last[e]),
+          .en_err_valid (en_err_valid[e]),
+          .en_err_code  (en_err_code[e*ERR_CODE_W+:ERR_CODE_W]),
+          .en_err_soff  (en_err_soff[e*HW_SOFF_W+:HW_SOFF_W]),
+          .en_err_grant (err_grant[e])
+      );
+
+      assign rd_req_slot[e*HW_SLOT_W+:HW_SLOT_W] = en_slot[e*HW_SLOT_W+:HW_SLOT_W];
+    end
+  endgenerate
 
 endmodule

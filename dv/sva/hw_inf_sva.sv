@@ -1,0 +1,149 @@
+module hw_inf_sva (
+    input logic clk,
+    input logic rst_n,
+    input logic tk_valid,
+    input logic tk_ready,
+    input logic [2:0] tk_engine,
+    input logic [7:0] inf_idle,
+    input logic [3:0] inf_busy,
+    input logic [7:0] rd_req_valid,
+    input logic [7:0] rd_req_ready,
+    input logic [8*40-1:0] rd_req_addr,
+    input logic [8*5-1:0] rd_req_beats,
+    input logic [8*2-1:0] rd_req_slot,
+    input logic [7:0] pl_valid,
+    input logic [7:0] pl_ready,
+    input logic [8*1024-1:0] pl_data,
+    input logic [8*8-1:0] pl_bytes,
+    input logic [7:0] pl_last,
+    input logic [7:0] en_idle,
+    input logic [8*2-1:0] en_slot,
+    input logic [7:0] en_err_valid,
+    input logic [7:0] err_grant
+);
+
+  localparam int ENGINES = 8;
+
+  // tickets go to idle engines only
+  a_tk_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) tk_valid && tk_ready |-> inf_idle[tk_engine]);
+
+  // one error report per cycle, granted to a waiting engine
+  a_err_grant :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(err_grant));
+  a_err_grant_waiting :
+  assert property (@(posedge clk) disable iff (!rst_n) (err_grant & ~en_err_valid) == '0);
+
+  generate
+    for (genvar e = 0; e < ENGINES; e++) begin : g_engine
+      // busy covers every engine that holds a slot
+      a_busy :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          !en_idle[e] |-> inf_busy[en_slot[e*2+:2]]);
+      a_idle_quiet :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          en_idle[e] |-> !rd_req_valid[e] && !pl_valid[e] && !en_err_valid[e]);
+
+      // read requests
+      a_rd_hold :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          rd_req_valid[e] && !rd_req_ready[e] |=> rd_req_valid[e] && $stable(
+          {rd_req_addr[e*40+:40], rd_req_beats[e*5+:5], rd_req_slot[e*2+:2]}
+      ));
+      a_rd_beats :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          rd_req_valid[e] |-> rd_req_beats[e*5+:5] inside {[5'd1 : 5'd16]});
+      a_rd_aligned :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          rd_req_valid[e] |-> rd_req_addr[e*40+:6] == 6'd0);
+      a_rd_page :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          rd_req_valid[e] |-> {1'b0, rd_req_addr[e*40+6+:6]} + {2'b00, rd_req_beats[e*5+:5]} <= 7'd64);
+
+      // staging lines
+      a_pl_hold :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          pl_valid[e] && !pl_ready[e] |=> pl_valid[e] && $stable(
+          {pl_data[e*1024+:1024], pl_bytes[e*8+:8], pl_last[e]}
+      ));
+      a_pl_bytes :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          pl_valid[e] |-> pl_bytes[e*8+:8] <= 8'd128);
+      a_pl_short_last :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          pl_valid[e] && (pl_bytes[e*8+:8] < 8'd128) |-> pl_last[e]);
+    end
+  endgenerate
+
+endmodule
+
+module hw_inf_engine_sva (
+    input logic clk,
+    input logic rst_n,
+    input logic [1:0] en_state_q,
+    input logic en_abort,
+    input logic cmd_in_valid,
+    input logic cmd_in_ready_unused,
+    input logic [3:0] cmd_count,
+    input logic cmd_out_valid,
+    input logic cmd_out_ready,
+    input logic ln_room,
+    input logic cp_out_push,
+    input logic cp_out_last,
+    input logic [3:0] cp_out_count,
+    input logic ln_last_pushed,
+    input logic ln_empty
+);
+
+  // the command fifo is never pushed full, nor popped empty
+  a_cmd_room :
+  assert property (@(posedge clk) disable iff (!rst_n) cmd_in_valid |-> cmd_in_ready_unused);
+  a_cmd_pop :
+  assert property (@(posedge clk) disable iff (!rst_n) cmd_out_ready |-> cmd_out_valid);
+  a_cmd_count :
+  assert property (@(posedge clk) disable iff (!rst_n) cmd_count <= 4'd8);
+
+  // bytes reach the line assembler only when it has room
+  a_line_room :
+  assert property (@(posedge clk) disable iff (!rst_n) cp_out_push && !en_abort |-> ln_room);
+  a_line_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cp_out_push |-> cp_out_count <= 4'd8 && !(cp_out_last && cp_out_count != 4'd0));
+
+  // a chunk is closed once, and an idle engine holds no line
+  a_close_once :
+  assert property (@(posedge clk) disable iff (!rst_n) ln_last_pushed |-> en_state_q != 2'd3);
+  a_idle_empty :
+  assert property (@(posedge clk) disable iff (!rst_n) en_state_q == 2'd0 |-> ln_empty);
+
+endmodule
+
+module hw_inf_fetch_sva (
+    input logic clk,
+    input logic rst_n,
+    input logic [5:0] fe_stored_q,
+    input logic [5:0] fe_outstanding_q,
+    input logic fe_ram_read,
+    input logic fe_req_valid_q,
+    input logic [4:0] fe_req_count_q,
+    input logic rd_data_valid,
+    input logic fe_discard_q
+);
+
+  // the input fifo holds every beat it asked for
+  a_credit :
+  assert property (@(posedge clk) disable iff (!rst_n) fe_stored_q + fe_outstanding_q <= 6'd32);
+  a_read_nonempty :
+  assert property (@(posedge clk) disable iff (!rst_n) fe_ram_read |-> fe_stored_q != 6'd0);
+  a_data_expected :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rd_data_valid && !fe_discard_q |-> fe_outstanding_q != 6'd0);
+  a_req_counted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fe_req_valid_q && !fe_discard_q |-> fe_outstanding_q >= {1'b0, fe_req_count_q});
+
+endmodule
+
+bind hw_inf hw_inf_sva u_sva (.*);
+bind hw_inf_engine hw_inf_engine_sva u_sva (.*);
+bind hw_inf_fetch hw_inf_fetch_sva u_sva (.*);
