@@ -52,6 +52,7 @@ test-model:
 test-unit:
 	$(MAKE) -C dv/unit/stg test BUILD_DIR=$(BUILD_DIR)/unit_stg
 	$(MAKE) -C dv/unit/hdr test BUILD_DIR=$(BUILD_DIR)/unit_hdr
+	$(MAKE) -C dv/unit/inf test BUILD_DIR=$(BUILD_DIR)/unit_inf
 
 test-top:
 	$(MAKE) -C dv/tb test BUILD_DIR=$(BUILD_DIR)/tb

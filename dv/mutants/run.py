@@ -11,7 +11,12 @@ ROOT = pathlib.Path(__file__).resolve().parents[2]
 TABLE = pathlib.Path(__file__).with_name("mutants.tsv")
 
 # test column prefix -> folder whose Makefile runs it
-SUITES = {"top": "dv/tb", "unit_stg": "dv/unit/stg", "unit_hdr": "dv/unit/hdr"}
+SUITES = {
+    "top": "dv/tb",
+    "unit_stg": "dv/unit/stg",
+    "unit_hdr": "dv/unit/hdr",
+    "unit_inf": "dv/unit/inf",
+}
 
 
 def load(selected):
