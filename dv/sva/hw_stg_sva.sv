@@ -44,7 +44,15 @@ module hw_stg_sva #(
     input logic rd_ram_valid_r1,
     input logic rd_ram_bank_r1,
     input logic rd_line_valid_r2,
-    input logic [2:0] out_count
+    input logic ecc_line_valid_r4,
+    input logic [2:0] out_count,
+    input logic [3:0] job_kill,
+    input logic [3:0] stg_busy,
+    input logic stg_err_valid,
+    input logic [1:0] stg_err_slot,
+    input logic [7:0] stg_err_code,
+    input logic stg_ecc_fixed,
+    input logic [1:0] stg_ecc_fixed_slot
 );
 
   localparam int RESERVE = 2;
@@ -115,13 +123,13 @@ module hw_stg_sva #(
   a_pop_nonempty :
   assert property (@(posedge clk) disable iff (!rst_n) rd_pop |-> oq_head_valid);
   a_line_fifo_room :
-  assert property (@(posedge clk) disable iff (!rst_n) rd_line_valid_r2 |-> int'(out_count) < OUT_DEPTH);
+  assert property (@(posedge clk) disable iff (!rst_n) ecc_line_valid_r4 |-> int'(out_count) < OUT_DEPTH);
 
-  // one access per bank per cycle, reads on the phase bank
+  // one access per bank per cycle, reads on the phase bank; the write lands a cycle after stage b
   a_bank_read :
   assert property (@(posedge clk) disable iff (!rst_n) rd_ram_valid_r1 |-> rd_ram_bank_r1 == stg_phase);
   a_bank_write :
-  assert property (@(posedge clk) disable iff (!rst_n) wr_ram_valid_b |-> wr_ram_bank_b != stg_phase);
+  assert property (@(posedge clk) disable iff (!rst_n) wr_ram_valid_b |-> wr_ram_bank_b == stg_phase);
 
   // sb handshake
   a_sb_hold :
@@ -133,6 +141,33 @@ module hw_stg_sva #(
   a_sb_bytes :
   assert property (@(posedge clk) disable iff (!rst_n)
       sb_valid |-> (sb_eoj ? sb_bytes == 7'd0 : (sb_bytes != 7'd0 && sb_bytes <= 7'd64)));
+
+  // secded reports
+  logic [3:0] stopped;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stopped <= '0;
+    end else begin
+      for (int s = 0; s < 4; s++) begin
+        if (job_kill[s]) stopped[s] <= 1'b0;
+        else if (stg_err_valid && (int'(stg_err_slot) == s)) stopped[s] <= 1'b1;
+      end
+    end
+  end
+
+  a_err_code :
+  assert property (@(posedge clk) disable iff (!rst_n) stg_err_valid |-> stg_err_code == 8'h30);
+  a_err_once :
+  assert property (@(posedge clk) disable iff (!rst_n) stg_err_valid |-> !stopped[stg_err_slot]);
+  a_err_live :
+  assert property (@(posedge clk) disable iff (!rst_n) stg_err_valid |-> !job_kill[stg_err_slot]);
+  a_stopped_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) (stopped & ~job_kill & ~stg_busy) == '0);
+  a_stopped_eoj :
+  assert property (@(posedge clk) disable iff (!rst_n) sb_valid && sb_eoj |-> !stopped[sb_slot]);
+  a_fixed_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) stg_ecc_fixed |-> stg_busy[stg_ecc_fixed_slot]);
 
   // producers and order-queue pushes
   a_pl_ready :

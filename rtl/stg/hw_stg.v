@@ -40,6 +40,8 @@ module hw_stg #(
   // shared definitions, most of them unused here
   /* verilator lint_off UNUSEDPARAM */
   `include "hw_orc_defs.vh"
+  `include "hw_err.vh"
+  `include "hw_ecc.vh"
   /* verilator lint_on UNUSEDPARAM */
 
   input wire clk;
@@ -81,6 +83,7 @@ module hw_stg #(
   localparam OUT_W = 2;
   localparam LINE_CNT_W = PAGE_W + 4;
   localparam ALLOC_CNT_W = PAGE_W + 1;
+  localparam CHECK_W = HW_ECC_WORDS * HW_ECC_CHECK_W;
 
   // reads use bank stg_phase and writes the other one
   reg                        stg_phase;
@@ -140,17 +143,37 @@ module hw_stg #(
   wire [         PAGE_W+1:0] rd_ram_addr_r1;
   wire                       rd_ram_bank_r2;
   wire [      HW_LINE_W-1:0] ram_rd_line;
+  wire [        CHECK_W-1:0] ram_rd_check;
   wire                       rd_line_valid_r2;
   wire [      HW_LINE_W-1:0] rd_line_data_r2;
+  wire [        CHECK_W-1:0] rd_line_check_r2;
   wire [      HW_SLOT_W-1:0] rd_line_slot_r2;
   wire                       rd_line_eoj_r2;
   wire [HW_LINE_BYTES_W-1:0] rd_line_bytes_r2;
   wire [      HW_SOFF_W-1:0] rd_line_chunk_off_r2;
   wire [      HW_DOFF_W-1:0] rd_line_dec_off_r2;
 
+  // secded decoders
+  wire                       ecc_line_valid_r3;
+  wire                       ecc_line_valid_r4;
+  wire [      HW_LINE_W-1:0] ecc_line_data_r4;
+  wire [      HW_SLOT_W-1:0] ecc_line_slot_r4;
+  wire                       ecc_line_eoj_r4;
+  wire [HW_LINE_BYTES_W-1:0] ecc_line_bytes_r4;
+  wire [      HW_SOFF_W-1:0] ecc_line_chunk_off_r4;
+  wire [      HW_DOFF_W-1:0] ecc_line_dec_off_r4;
+  wire                       ecc_line_fail_r4;
+  wire                       ecc_line_fail_high_r4;
+  wire                       ecc_hold;
+  wire [       HW_SLOTS-1:0] ecc_slot_busy;
+
   // output
   wire [            OUT_W:0] out_count;
   wire [       HW_SLOTS-1:0] out_slot_busy;
+  wire                       out_err_valid;
+  wire [      HW_SLOT_W-1:0] out_err_slot;
+  wire [      HW_SOFF_W-1:0] out_err_soff;
+  wire [      HW_DOFF_W-1:0] out_err_doff;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -269,6 +292,7 @@ module hw_stg #(
       .PAGE_W(PAGE_W)
   ) u_ram (
       .clk            (clk),
+      .rst_n          (rst_n),
       .wr_ram_valid_b (wr_ram_valid_b),
       .wr_ram_bank_b  (wr_ram_bank_b),
       .wr_ram_addr_b  (wr_ram_addr_b),
@@ -277,7 +301,8 @@ module hw_stg #(
       .rd_ram_bank_r1 (rd_ram_bank_r1),
       .rd_ram_addr_r1 (rd_ram_addr_r1),
       .rd_ram_bank_r2 (rd_ram_bank_r2),
-      .ram_rd_line    (ram_rd_line)
+      .ram_rd_line    (ram_rd_line),
+      .ram_rd_check   (ram_rd_check)
   );
 
   hw_stg_rd #(
@@ -315,9 +340,14 @@ module hw_stg #(
       .rd_ram_addr_r1      (rd_ram_addr_r1),
       .rd_ram_bank_r2      (rd_ram_bank_r2),
       .ram_rd_line         (ram_rd_line),
+      .ram_rd_check        (ram_rd_check),
+      .ecc_line_valid_r3   (ecc_line_valid_r3),
+      .ecc_line_valid_r4   (ecc_line_valid_r4),
+      .ecc_hold            (ecc_hold),
       .out_count           (out_count),
       .rd_line_valid_r2    (rd_line_valid_r2),
       .rd_line_data_r2     (rd_line_data_r2),
+      .rd_line_check_r2    (rd_line_check_r2),
       .rd_line_slot_r2     (rd_line_slot_r2),
       .rd_line_eoj_r2      (rd_line_eoj_r2),
       .rd_line_bytes_r2    (rd_line_bytes_r2),
@@ -325,43 +355,74 @@ module hw_stg #(
       .rd_line_dec_off_r2  (rd_line_dec_off_r2)
   );
 
+  hw_stg_ecc u_ecc (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .rd_line_valid_r2     (rd_line_valid_r2),
+      .rd_line_data_r2      (rd_line_data_r2),
+      .rd_line_check_r2     (rd_line_check_r2),
+      .rd_line_slot_r2      (rd_line_slot_r2),
+      .rd_line_eoj_r2       (rd_line_eoj_r2),
+      .rd_line_bytes_r2     (rd_line_bytes_r2),
+      .rd_line_chunk_off_r2 (rd_line_chunk_off_r2),
+      .rd_line_dec_off_r2   (rd_line_dec_off_r2),
+      .ecc_line_valid_r3    (ecc_line_valid_r3),
+      .ecc_line_valid_r4    (ecc_line_valid_r4),
+      .ecc_line_data_r4     (ecc_line_data_r4),
+      .ecc_line_slot_r4     (ecc_line_slot_r4),
+      .ecc_line_eoj_r4      (ecc_line_eoj_r4),
+      .ecc_line_bytes_r4    (ecc_line_bytes_r4),
+      .ecc_line_chunk_off_r4(ecc_line_chunk_off_r4),
+      .ecc_line_dec_off_r4  (ecc_line_dec_off_r4),
+      .ecc_line_fail_r4     (ecc_line_fail_r4),
+      .ecc_line_fail_high_r4(ecc_line_fail_high_r4),
+      .ecc_hold             (ecc_hold),
+      .ecc_slot_busy        (ecc_slot_busy),
+      .stg_ecc_fixed        (stg_ecc_fixed),
+      .stg_ecc_fixed_slot   (stg_ecc_fixed_slot)
+  );
+
   hw_stg_out #(
       .OUT_DEPTH(OUT_DEPTH),
       .OUT_W    (OUT_W)
   ) u_out (
-      .clk                 (clk),
-      .rst_n               (rst_n),
-      .job_kill            (job_kill),
-      .rd_issue_r0         (rd_issue_r0),
-      .rd_issue_slot_r0    (rd_issue_slot_r0),
-      .rd_line_valid_r2    (rd_line_valid_r2),
-      .rd_line_data_r2     (rd_line_data_r2),
-      .rd_line_slot_r2     (rd_line_slot_r2),
-      .rd_line_eoj_r2      (rd_line_eoj_r2),
-      .rd_line_bytes_r2    (rd_line_bytes_r2),
-      .rd_line_chunk_off_r2(rd_line_chunk_off_r2),
-      .rd_line_dec_off_r2  (rd_line_dec_off_r2),
-      .out_count           (out_count),
-      .sb_valid            (sb_valid),
-      .sb_ready            (sb_ready),
-      .sb_data             (sb_data),
-      .sb_bytes            (sb_bytes),
-      .sb_slot             (sb_slot),
-      .sb_eoj              (sb_eoj),
-      .sb_chunk_off        (sb_chunk_off),
-      .sb_dec_off          (sb_dec_off),
-      .out_slot_busy       (out_slot_busy)
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .job_kill             (job_kill),
+      .rd_issue_r0          (rd_issue_r0),
+      .rd_issue_slot_r0     (rd_issue_slot_r0),
+      .ecc_line_valid_r4    (ecc_line_valid_r4),
+      .ecc_line_data_r4     (ecc_line_data_r4),
+      .ecc_line_slot_r4     (ecc_line_slot_r4),
+      .ecc_line_eoj_r4      (ecc_line_eoj_r4),
+      .ecc_line_bytes_r4    (ecc_line_bytes_r4),
+      .ecc_line_chunk_off_r4(ecc_line_chunk_off_r4),
+      .ecc_line_dec_off_r4  (ecc_line_dec_off_r4),
+      .ecc_line_fail_r4     (ecc_line_fail_r4),
+      .ecc_line_fail_high_r4(ecc_line_fail_high_r4),
+      .ecc_slot_busy        (ecc_slot_busy),
+      .out_count            (out_count),
+      .sb_valid             (sb_valid),
+      .sb_ready             (sb_ready),
+      .sb_data              (sb_data),
+      .sb_bytes             (sb_bytes),
+      .sb_slot              (sb_slot),
+      .sb_eoj               (sb_eoj),
+      .sb_chunk_off         (sb_chunk_off),
+      .sb_dec_off           (sb_dec_off),
+      .out_err_valid        (out_err_valid),
+      .out_err_slot         (out_err_slot),
+      .out_err_soff         (out_err_soff),
+      .out_err_doff         (out_err_doff),
+      .out_slot_busy        (out_slot_busy)
   );
 
-  assign stg_busy = oq_slot_busy | out_slot_busy;
+  assign stg_busy = oq_slot_busy | ecc_slot_busy | out_slot_busy;
 
-  // secded reports, inactive until the decoder is in place
-  assign stg_err_valid = 1'b0;
-  assign stg_err_slot = {HW_SLOT_W{1'b0}};
-  assign stg_err_code = 8'h00;
-  assign stg_err_soff = {HW_SOFF_W{1'b0}};
-  assign stg_err_doff = {HW_DOFF_W{1'b0}};
-  assign stg_ecc_fixed = 1'b0;
-  assign stg_ecc_fixed_slot = {HW_SLOT_W{1'b0}};
+  assign stg_err_valid = out_err_valid;
+  assign stg_err_slot = out_err_slot;
+  assign stg_err_code = ERR_STG_ECC;
+  assign stg_err_soff = out_err_soff;
+  assign stg_err_doff = out_err_doff;
 
 endmodule

@@ -7,13 +7,16 @@ module hw_stg_out #(
     job_kill,
     rd_issue_r0,
     rd_issue_slot_r0,
-    rd_line_valid_r2,
-    rd_line_data_r2,
-    rd_line_slot_r2,
-    rd_line_eoj_r2,
-    rd_line_bytes_r2,
-    rd_line_chunk_off_r2,
-    rd_line_dec_off_r2,
+    ecc_line_valid_r4,
+    ecc_line_data_r4,
+    ecc_line_slot_r4,
+    ecc_line_eoj_r4,
+    ecc_line_bytes_r4,
+    ecc_line_chunk_off_r4,
+    ecc_line_dec_off_r4,
+    ecc_line_fail_r4,
+    ecc_line_fail_high_r4,
+    ecc_slot_busy,
     out_count,
     sb_valid,
     sb_ready,
@@ -23,6 +26,10 @@ module hw_stg_out #(
     sb_eoj,
     sb_chunk_off,
     sb_dec_off,
+    out_err_valid,
+    out_err_slot,
+    out_err_soff,
+    out_err_doff,
     out_slot_busy
 );
 
@@ -32,7 +39,7 @@ module hw_stg_out #(
   /* verilator lint_on UNUSEDPARAM */
 
   localparam HALF_W = HW_LINE_W / 2;
-  localparam ENTRY_W = HW_LINE_W + HW_SLOT_W + 1 + HW_LINE_BYTES_W + HW_SOFF_W + HW_DOFF_W;
+  localparam ENTRY_W = HW_LINE_W + HW_SLOT_W + 1 + HW_LINE_BYTES_W + HW_SOFF_W + HW_DOFF_W + 2;
   localparam [HW_LINE_BYTES_W-1:0] HALF_BYTES = HW_BEAT_BYTES;
   localparam [HW_DOFF_W-1:0] HALF_OFFSET = HW_BEAT_BYTES;
 
@@ -41,13 +48,16 @@ module hw_stg_out #(
   input wire [HW_SLOTS-1:0] job_kill;
   input wire rd_issue_r0;
   input wire [HW_SLOT_W-1:0] rd_issue_slot_r0;
-  input wire rd_line_valid_r2;
-  input wire [HW_LINE_W-1:0] rd_line_data_r2;
-  input wire [HW_SLOT_W-1:0] rd_line_slot_r2;
-  input wire rd_line_eoj_r2;
-  input wire [HW_LINE_BYTES_W-1:0] rd_line_bytes_r2;
-  input wire [HW_SOFF_W-1:0] rd_line_chunk_off_r2;
-  input wire [HW_DOFF_W-1:0] rd_line_dec_off_r2;
+  input wire ecc_line_valid_r4;
+  input wire [HW_LINE_W-1:0] ecc_line_data_r4;
+  input wire [HW_SLOT_W-1:0] ecc_line_slot_r4;
+  input wire ecc_line_eoj_r4;
+  input wire [HW_LINE_BYTES_W-1:0] ecc_line_bytes_r4;
+  input wire [HW_SOFF_W-1:0] ecc_line_chunk_off_r4;
+  input wire [HW_DOFF_W-1:0] ecc_line_dec_off_r4;
+  input wire ecc_line_fail_r4;
+  input wire ecc_line_fail_high_r4;
+  input wire [HW_SLOTS-1:0] ecc_slot_busy;
   output wire [OUT_W:0] out_count;
   output wire sb_valid;
   input wire sb_ready;
@@ -57,6 +67,10 @@ module hw_stg_out #(
   output wire sb_eoj;
   output wire [HW_SOFF_W-1:0] sb_chunk_off;
   output wire [HW_DOFF_W-1:0] sb_dec_off;
+  output reg out_err_valid;
+  output reg [HW_SLOT_W-1:0] out_err_slot;
+  output reg [HW_SOFF_W-1:0] out_err_soff;
+  output reg [HW_DOFF_W-1:0] out_err_doff;
   output wire [HW_SLOTS-1:0] out_slot_busy;
 
   reg                           out_valid_q;
@@ -68,6 +82,7 @@ module hw_stg_out #(
   reg     [      HW_DOFF_W-1:0] out_dec_off_q;
   reg                           out_half_q;
   reg     [            OUT_W:0] out_pending_q      [0:HW_SLOTS-1];
+  reg     [       HW_SLOTS-1:0] out_fail_q;
 
   // free-running push is safe: the reader issues only against free fifo space
   /* verilator lint_off UNUSEDSIGNAL */
@@ -83,7 +98,13 @@ module hw_stg_out #(
   wire    [HW_LINE_BYTES_W-1:0] out_line_bytes;
   wire    [      HW_SOFF_W-1:0] out_line_chunk_off;
   wire    [      HW_DOFF_W-1:0] out_line_dec_off;
+  wire                          out_line_fail;
+  wire                          out_line_fail_high;
   wire                          out_line_killed;
+  wire                          out_line_stopped;
+  wire                          out_line_bad;
+  wire                          out_line_drop;
+  wire                          out_line_wait;
   wire                          out_line_split;
   wire                          out_load;
   wire    [                6:0] out_second_bytes;
@@ -99,15 +120,17 @@ module hw_stg_out #(
       .clk(clk),
       .rst_n(rst_n),
       .fifo_flush(1'b0),
-      .in_valid(rd_line_valid_r2),
+      .in_valid(ecc_line_valid_r4),
       .in_ready(out_fifo_ready),
       .in_data({
-        rd_line_dec_off_r2,
-        rd_line_chunk_off_r2,
-        rd_line_bytes_r2,
-        rd_line_eoj_r2,
-        rd_line_slot_r2,
-        rd_line_data_r2
+        ecc_line_fail_high_r4,
+        ecc_line_fail_r4,
+        ecc_line_dec_off_r4,
+        ecc_line_chunk_off_r4,
+        ecc_line_bytes_r4,
+        ecc_line_eoj_r4,
+        ecc_line_slot_r4,
+        ecc_line_data_r4
       }),
       .out_valid(out_fifo_valid),
       .out_ready(out_fifo_pop),
@@ -115,14 +138,23 @@ module hw_stg_out #(
       .fifo_count(out_count)
   );
 
-  assign {out_line_dec_off, out_line_chunk_off, out_line_bytes, out_line_eoj, out_line_slot, out_line} =
-      out_fifo_data;
+  assign {out_line_fail_high, out_line_fail, out_line_dec_off, out_line_chunk_off, out_line_bytes,
+          out_line_eoj, out_line_slot, out_line} = out_fifo_data;
 
-  // split each line into at most two beats; killed lines are dropped here
+  // lines of a killed job, and of a job stopped by an uncorrectable word, are dropped here
   assign out_line_killed = out_fifo_valid && job_kill[out_line_slot];
+  assign out_line_stopped = out_fifo_valid && !out_line_killed && out_fail_q[out_line_slot];
+  assign out_line_bad = out_fifo_valid && !out_line_killed && !out_line_stopped && out_line_fail;
+  assign out_line_drop = out_line_killed || out_line_stopped || out_line_bad;
+
+  // Nothing is loaded while a stopped job waits for its kill, because the next job must not
+  // reach the parser ahead of it. An end of job waits until its corrected words are reported.
+  assign out_line_wait = (|out_fail_q) || (out_line_eoj && ecc_slot_busy[out_line_slot]);
+
+  // split each line into at most two beats
   assign out_line_split = !out_line_eoj && (out_line_bytes > HALF_BYTES);
-  assign out_load = out_fifo_valid && !out_line_killed && (!out_valid_q || sb_ready);
-  assign out_fifo_pop = out_line_killed || (out_load && (out_half_q || !out_line_split));
+  assign out_load = out_fifo_valid && !out_line_drop && !out_line_wait && (!out_valid_q || sb_ready);
+  assign out_fifo_pop = out_line_drop || (out_load && (out_half_q || !out_line_split));
   assign out_second_bytes = out_line_bytes[6:0] - HALF_BYTES[6:0];
 
   always @(posedge clk or negedge rst_n) begin
@@ -160,6 +192,33 @@ module hw_stg_out #(
     end
   end
 
+  // uncorrectable word report, held until the kill
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_err_valid <= 1'b0;
+      for (s = 0; s < HW_SLOTS; s = s + 1) begin
+        out_fail_q[s] <= 1'b0;
+      end
+    end else begin
+      out_err_valid <= out_line_bad;
+      for (s = 0; s < HW_SLOTS; s = s + 1) begin
+        if (job_kill[s]) begin
+          out_fail_q[s] <= 1'b0;
+        end else if (out_line_bad && (out_line_slot == s[HW_SLOT_W-1:0])) begin
+          out_fail_q[s] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (out_line_bad) begin
+      out_err_slot <= out_line_slot;
+      out_err_soff <= out_line_chunk_off;
+      out_err_doff <= out_line_fail_high ? (out_line_dec_off + HALF_OFFSET) : out_line_dec_off;
+    end
+  end
+
   // lines between issue and the output register, per slot
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -178,7 +237,7 @@ module hw_stg_out #(
   generate
     for (g = 0; g < HW_SLOTS; g = g + 1) begin : g_busy
       assign out_slot_busy[g] = (out_pending_q[g] != {(OUT_W + 1) {1'b0}}) ||
-          (out_valid_q && (out_slot_q == g));
+          (out_valid_q && (out_slot_q == g)) || out_fail_q[g];
     end
   endgenerate
 

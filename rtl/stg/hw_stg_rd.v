@@ -33,9 +33,14 @@ module hw_stg_rd #(
     rd_ram_addr_r1,
     rd_ram_bank_r2,
     ram_rd_line,
+    ram_rd_check,
+    ecc_line_valid_r3,
+    ecc_line_valid_r4,
+    ecc_hold,
     out_count,
     rd_line_valid_r2,
     rd_line_data_r2,
+    rd_line_check_r2,
     rd_line_slot_r2,
     rd_line_eoj_r2,
     rd_line_bytes_r2,
@@ -46,12 +51,14 @@ module hw_stg_rd #(
   // shared definitions, most of them unused here
   /* verilator lint_off UNUSEDPARAM */
   `include "hw_orc_defs.vh"
+  `include "hw_ecc.vh"
   /* verilator lint_on UNUSEDPARAM */
 
   localparam LINE_CNT_W = PAGE_W + 4;
   localparam ALLOC_CNT_W = PAGE_W + 1;
   localparam [HW_LINE_BYTES_W-1:0] FULL_LINE = HW_LINE_BYTES;
   localparam [OUT_W+1:0] OUT_SPACE = OUT_DEPTH;
+  localparam CHECK_W = HW_ECC_WORDS * HW_ECC_CHECK_W;
 
   input wire clk;
   input wire rst_n;
@@ -82,9 +89,14 @@ module hw_stg_rd #(
   output reg [PAGE_W+1:0] rd_ram_addr_r1;
   output reg rd_ram_bank_r2;
   input wire [HW_LINE_W-1:0] ram_rd_line;
+  input wire [CHECK_W-1:0] ram_rd_check;
+  input wire ecc_line_valid_r3;
+  input wire ecc_line_valid_r4;
+  input wire ecc_hold;
   input wire [OUT_W:0] out_count;
   output reg rd_line_valid_r2;
   output wire [HW_LINE_W-1:0] rd_line_data_r2;
+  output wire [CHECK_W-1:0] rd_line_check_r2;
   output reg [HW_SLOT_W-1:0] rd_line_slot_r2;
   output reg rd_line_eoj_r2;
   output reg [HW_LINE_BYTES_W-1:0] rd_line_bytes_r2;
@@ -132,8 +144,9 @@ module hw_stg_rd #(
   assign rd_any_r0 = (rd_avail_r0 != {LINE_CNT_W{1'b0}});
   assign rd_only_r0 = (rd_avail_r0 == {{(LINE_CNT_W - 1) {1'b0}}, 1'b1});
   assign rd_in_flight_r0 = {1'b0, out_count} + {{(OUT_W + 1) {1'b0}}, rd_valid_r1} +
-      {{(OUT_W + 1) {1'b0}}, rd_line_valid_r2};
-  assign rd_room_r0 = (rd_in_flight_r0 < OUT_SPACE);
+      {{(OUT_W + 1) {1'b0}}, rd_line_valid_r2} + {{(OUT_W + 1) {1'b0}}, ecc_line_valid_r3} +
+      {{(OUT_W + 1) {1'b0}}, ecc_line_valid_r4};
+  assign rd_room_r0 = (rd_in_flight_r0 < OUT_SPACE) && !ecc_hold;
   assign rd_line_start_r0 = (rd_lines_q[2:0] == 3'd0);
 
   // the bank read in the next cycle is the one the writers do not own then
@@ -246,6 +259,7 @@ module hw_stg_rd #(
   end
 
   // the ram output register is stale for an end-of-job token
-  assign rd_line_data_r2 = rd_line_eoj_r2 ? {HW_LINE_W{1'b0}} : ram_rd_line;
+  assign rd_line_data_r2  = rd_line_eoj_r2 ? {HW_LINE_W{1'b0}} : ram_rd_line;
+  assign rd_line_check_r2 = rd_line_eoj_r2 ? {CHECK_W{1'b0}} : ram_rd_check;
 
 endmodule

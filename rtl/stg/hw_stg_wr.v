@@ -123,7 +123,7 @@ module hw_stg_wr #(
       wr_eligible_a[p] = pl_valid[p] && (wr_count_q[p] != {(OQ_W + 1) {1'b0}}) &&
           (oq_entry_dead[wr_entry_q[p]] ||
            (pl_bytes[p*HW_LINE_BYTES_W+:HW_LINE_BYTES_W] == {HW_LINE_BYTES_W{1'b0}}) ||
-           ((wr_line_q[p][0] == stg_phase) &&
+           ((wr_line_q[p][0] != stg_phase) &&
             ((wr_line_q[p] != 3'd0) ||
              (((pg_free_count > RESERVE_PAGES) ||
                (wr_is_head_a[p] && (pg_free_count != {(PAGE_W + 1) {1'b0}}))) &&

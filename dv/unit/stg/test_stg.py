@@ -13,6 +13,11 @@ PAGE_CAP = 32
 LINE_BYTES = 128
 BEAT_BYTES = 64
 LINE_MASK = (1 << (LINE_BYTES * 8)) - 1
+WORDS = 16
+WORD_BITS = 64
+CHECK_BITS = 8
+ERR_STG_ECC = 0x30
+KILL_DELAY = 4
 
 
 class Job:
@@ -23,6 +28,11 @@ class Job:
         self.killed = False
         self.released = False
         self.beats = []
+        self.errors = []
+        self.expect_error = None
+        self.stop_at = None
+        self.fixed = 0
+        self.expect_fixed = 0
 
     def expected(self):
         beats = []
@@ -121,6 +131,7 @@ class Harness:
         self.first_beat = None
         self.last_beat = None
         self.beat_count = 0
+        self.backdoor = None
 
     def add_job(self, job):
         self.jobs.append(job)
@@ -183,6 +194,8 @@ class Harness:
         while self.cycle < max_cycles:
             await FallingEdge(dut.clk)
             self.cycle += 1
+            if self.backdoor is not None:
+                self.backdoor.step(self.cycle)
 
             # a kill names the job that holds the slot now, and one whose end has passed is not killed
             if (
@@ -242,6 +255,23 @@ class Harness:
                     producer.accept()
             if int(dut.sb_valid.value) and sb_ready:
                 self.take_beat()
+            if self.backdoor is not None:
+                self.backdoor.sample()
+            if int(dut.stg_ecc_fixed.value):
+                slot = int(dut.stg_ecc_fixed_slot.value)
+                assert self.slot_jobs[slot], f"corrected word reported for idle slot {slot}"
+                self.slot_jobs[slot][0].fixed += 1
+            if int(dut.stg_err_valid.value):
+                slot = int(dut.stg_err_slot.value)
+                assert self.slot_jobs[slot], f"error reported for idle slot {slot}"
+                failed = self.slot_jobs[slot][0]
+                failed.errors.append(
+                    (int(dut.stg_err_code.value), int(dut.stg_err_soff.value), int(dut.stg_err_doff.value))
+                )
+                # the job table kills the failed job a few cycles later
+                if not killing and not failed.killed:
+                    kill_at = self.cycle + KILL_DELAY
+                    kill_job = failed
             busy = int(dut.stg_busy.value)
 
             if killing:
@@ -321,6 +351,14 @@ class Harness:
 
     def check(self):
         for job in self.jobs:
+            assert job.fixed == job.expect_fixed, f"{job.name}: {job.fixed} corrected words reported, expected {job.expect_fixed}"
+            if job.expect_error is None:
+                assert not job.errors, f"{job.name}: unexpected error {job.errors}"
+            else:
+                assert job.errors == [job.expect_error], f"{job.name}: errors {job.errors}, expected {job.expect_error}"
+                assert job.killed, f"{job.name}: not killed after its error"
+                for beat in job.beats:
+                    assert beat[2] + len(beat[0]) <= job.stop_at, f"{job.name}: beat at {beat[2]} delivered past the bad line"
             expected = job.expected()
             got = job.beats
             if job.killed:
@@ -333,6 +371,72 @@ class Harness:
                     f"expected bytes {len(want[0])} chunk {want[1]} dec {want[2]} eoj {want[3]}"
                     + ("" if have[0] == want[0] else " (data differs)")
                 )
+
+
+class Backdoor:
+    """Flips bits of staged lines in the bank arrays, found by the data they were written with."""
+
+    def __init__(self, dut, flip_cycle):
+        self.dut = dut
+        self.flip_cycle = flip_cycle
+        self.where = {}
+        self.read = set()
+        self.flips = []
+        self.flipped = 0
+
+    def plan(self, value, bits):
+        self.flips.append((value, bits))
+
+    def sample(self):
+        ram = self.dut.u_ram
+        if int(ram.ram_wr_valid_c.value):
+            place = (int(ram.ram_wr_bank_c.value), int(ram.ram_wr_addr_c.value))
+            self.where[int(ram.ram_wr_data_c.value)] = place
+            self.read.discard(place)
+        if int(ram.rd_ram_valid_r1.value):
+            self.read.add((int(ram.rd_ram_bank_r1.value), int(ram.rd_ram_addr_r1.value)))
+
+    def step(self, cycle):
+        if cycle != self.flip_cycle:
+            return
+        for value, bits in self.flips:
+            assert value in self.where, "planned line was never written"
+            bank, addr = self.where[value]
+            assert (bank, addr) not in self.read, f"planned line at bank {bank} address {addr} already read"
+            mem = self.dut.u_ram.g_bank[bank].u_bank.g_array.ram_mem
+            word = int(mem[addr].value)
+            for bit in bits:
+                word ^= 1 << bit
+            mem[addr].value = word
+            self.flipped += 1
+
+
+def line_value(entry, line):
+    payload = entry.data[line * LINE_BYTES : (line + 1) * LINE_BYTES]
+    return int.from_bytes(payload.ljust(LINE_BYTES, b"\xa5"), "little")
+
+
+def line_offset(job, index, line):
+    return sum(len(entry.data) for entry in job.entries[:index]) + line * LINE_BYTES
+
+
+def data_bit(word, bit):
+    return word * WORD_BITS + bit
+
+
+def check_bit(word, bit):
+    return LINE_BYTES * 8 + word * CHECK_BITS + bit
+
+
+def stored_job(rng, name, slot, lengths, producers):
+    job = Job(name, slot)
+    offset = 0
+    for length, producer in zip(lengths, producers):
+        data = bytes(rng.getrandbits(8) for _ in range(length))
+        job.entries.append(Entry(job, producer, False, offset, data))
+        offset += 3 + length
+    job.entries.append(Entry(job, 0, True, offset))
+    return job
 
 
 def make_job(rng, name, slot, chunks, producers=None, max_len=3000, empty_rate=0.1):
@@ -516,3 +620,94 @@ async def test_random_kills(dut):
         harness.check()
         await harness.settle()
     dut._log.info("PASS random kills")
+
+
+@cocotb.test()
+async def test_ecc_single(dut):
+    """single flips in data and check bits of every word position are corrected and counted per job"""
+    rng = random.Random(9)
+    harness = Harness(dut, 9, rates=[1.0] * PRODUCERS, sb_ready_rate=0.8, oq_rate=1.0)
+    await harness.reset()
+    backdoor = Backdoor(dut, 400)
+    harness.backdoor = backdoor
+    first = stored_job(rng, "first", 0, [4096, 3000], [0, 3])
+    second = stored_job(rng, "second", 1, [2000], [2])
+    harness.add_job(first)
+    harness.add_job(second)
+
+    # the reader runs a few lines ahead of sb, so lines 0 to 7 of the head chunk are left alone
+    lines = [(0, k) for k in range(8, 32)] + [(1, k) for k in range(0, 23)]
+    for index in range(2 * WORDS):
+        entry, line = lines[index]
+        word = index % WORDS
+        bit = data_bit(word, rng.randrange(WORD_BITS)) if index < WORDS else check_bit(word, rng.randrange(CHECK_BITS))
+        backdoor.plan(line_value(first.entries[entry], line), [bit])
+    entry, line = lines[2 * WORDS]
+    backdoor.plan(
+        line_value(first.entries[entry], line),
+        [data_bit(0, 5), data_bit(7, 63), data_bit(15, 0), check_bit(9, 7)],
+    )
+
+    # the last line holds 56 bytes, so a double flip in its padding is never seen
+    backdoor.plan(line_value(first.entries[1], 23), [data_bit(3, 17), data_bit(12, 1), data_bit(12, 2)])
+    first.expect_fixed = 2 * WORDS + 4 + 1
+
+    backdoor.plan(line_value(second.entries[0], 3), [check_bit(4, 0)])
+    backdoor.plan(line_value(second.entries[0], 9), [data_bit(11, 40)])
+    second.expect_fixed = 2
+
+    await harness.run(100000, sb_hold=600)
+    assert backdoor.flipped == len(backdoor.flips), "not every planned flip was placed"
+    harness.check()
+    dut._log.info(f"PASS corrected {first.fixed} + {second.fixed} words, data exact")
+    await harness.settle()
+
+
+@cocotb.test()
+async def test_ecc_double(dut):
+    """a double flip in each word position ends its job with STG_ECC and its offsets; the next jobs stay exact"""
+    rng = random.Random(10)
+    kinds = [("data", "data"), ("data", "check"), ("check", "check")]
+    first = True
+    for word in range(WORDS):
+        harness = Harness(dut, 200 + word, rates=[1.0] * PRODUCERS, sb_ready_rate=rng.choice([0.5, 1.0]), oq_rate=1.0)
+        if first:
+            await harness.reset()
+            first = False
+        backdoor = Backdoor(dut, 300)
+        harness.backdoor = backdoor
+        slot = word % SLOTS
+        victim = stored_job(
+            rng, f"victim{word}", slot, [rng.randrange(1500, 3000), rng.randrange(2000, 4000)], [0, rng.randrange(1, PRODUCERS)]
+        )
+        after = stored_job(rng, f"after{word}", (slot + 1) % SLOTS, [rng.randrange(500, 5000)], [rng.randrange(PRODUCERS)])
+        reuse = stored_job(rng, f"reuse{word}", slot, [rng.randrange(500, 3000)], [0])
+        for job in (victim, after, reuse):
+            harness.add_job(job)
+
+        if word % 2 == 0:
+            index, line = 0, rng.randrange(9, len(victim.entries[0].data) // LINE_BYTES)
+        else:
+            index, line = 1, rng.randrange(0, len(victim.entries[1].data) // LINE_BYTES)
+        bits = []
+        for kind in kinds[word % len(kinds)]:
+            while True:
+                bit = data_bit(word, rng.randrange(WORD_BITS)) if kind == "data" else check_bit(word, rng.randrange(CHECK_BITS))
+                if bit not in bits:
+                    break
+            bits.append(bit)
+        backdoor.plan(line_value(victim.entries[index], line), bits)
+
+        # a corrected word ahead of the bad one still counts for the failed job
+        backdoor.plan(line_value(victim.entries[0], 8), [data_bit((word + 1) % WORDS, 9)])
+        victim.expect_fixed = 1
+
+        start = line_offset(victim, index, line)
+        victim.stop_at = start
+        victim.expect_error = (ERR_STG_ECC, victim.entries[index].hdr_off, start + (BEAT_BYTES if word >= 8 else 0))
+
+        await harness.run(200000, sb_hold=400)
+        assert backdoor.flipped == len(backdoor.flips), "not every planned flip was placed"
+        harness.check()
+        await harness.settle()
+    dut._log.info("PASS double flips in every word position")
