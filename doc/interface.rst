@@ -579,9 +579,9 @@ Other errors report 0 in both fields, and so do records with status done or abor
      - decoded data
    * - 0x45
      - ``HDR_PB_UNBUILT``
-     - hw_hdr
-     - patched-base run in a build whose decoder lacks patched base
-     - decoded data
+     - 
+     - reserved, never reported
+     - 
    * - 0x50
      - ``DEC_WIDTH``
      - hw_dec

@@ -82,6 +82,7 @@ module hw_orc #(
   wire [         HW_SLOTS*HW_VALUE_W-1:0] job_bound_a;
   wire [         HW_SLOTS*HW_VALUE_W-1:0] job_bound_b;
   wire [    HW_SLOTS*HW_ALIGN_ADDR_W-1:0] job_bmi_addr;
+  wire [                    HW_SLOTS-1:0] job_bmo_en;
   wire [                    HW_SLOTS-1:0] job_kill;
 
   // job start
@@ -193,6 +194,13 @@ module hw_orc #(
   wire [         HW_LANES*HW_VALUE_W-1:0] rb_rd_data;
   wire                                    rb_release;
   wire                                    rb_release_half;
+  wire                                    pt_wr_valid;
+  wire                                    pt_wr_half;
+  wire                                    pt_wr_clear;
+  wire [                    HW_LANES-1:0] pt_wr_lanes;
+  wire [                  HW_LANES*5-1:0] pt_wr_ordinal;
+  wire [                  HW_LANES*9-1:0] pt_wr_index;
+  wire [         HW_LANES*HW_VALUE_W-1:0] pt_wr_value;
 
   // decoded values
   wire                                    dv_valid;
@@ -297,6 +305,7 @@ module hw_orc #(
       .job_bound_a       (job_bound_a),
       .job_bound_b       (job_bound_b),
       .job_bmi_addr      (job_bmi_addr),
+      .job_bmo_en        (job_bmo_en),
       .job_kill          (job_kill),
       .js_valid          (js_valid),
       .js_ready          (js_ready),
@@ -532,6 +541,13 @@ module hw_orc #(
       .rb_rd_data     (rb_rd_data),
       .rb_release     (rb_release),
       .rb_release_half(rb_release_half),
+      .pt_wr_valid    (pt_wr_valid),
+      .pt_wr_half     (pt_wr_half),
+      .pt_wr_clear    (pt_wr_clear),
+      .pt_wr_lanes    (pt_wr_lanes),
+      .pt_wr_ordinal  (pt_wr_ordinal),
+      .pt_wr_index    (pt_wr_index),
+      .pt_wr_value    (pt_wr_value),
       .hdr_err_valid  (hdr_err_valid),
       .hdr_err_slot   (hdr_err_slot),
       .hdr_err_code   (hdr_err_code),
@@ -560,6 +576,13 @@ module hw_orc #(
       .rb_rd_data     (rb_rd_data),
       .rb_release     (rb_release),
       .rb_release_half(rb_release_half),
+      .pt_wr_valid    (pt_wr_valid),
+      .pt_wr_half     (pt_wr_half),
+      .pt_wr_clear    (pt_wr_clear),
+      .pt_wr_lanes    (pt_wr_lanes),
+      .pt_wr_ordinal  (pt_wr_ordinal),
+      .pt_wr_index    (pt_wr_index),
+      .pt_wr_value    (pt_wr_value),
       .job_width      (job_width),
       .job_signed     (job_signed),
       .job_count      (job_count),
@@ -600,6 +623,7 @@ module hw_orc #(
       .job_bound_a  (job_bound_a),
       .job_bound_b  (job_bound_b),
       .job_bmi_addr (job_bmi_addr),
+      .job_bmo_en   (job_bmo_en),
       .job_kill     (job_kill),
       .flt_busy     (flt_busy),
       .rd_req_valid (rd_req_valid[HW_CLIENT_BITMAP]),

@@ -36,7 +36,15 @@ module hw_dec_sva (
     input wire queue_fetch,
     input wire queue_landing,
     input wire queue_hold_ready,
-    input wire [3:0] err_held
+    input wire [3:0] err_held,
+    input wire pt_wr_valid,
+    input wire pt_wr_half,
+    input wire cmd_valid,
+    input wire cmd_read,
+    input wire cmd_half,
+    input wire op_valid_s1,
+    input wire op_patched_s1,
+    input wire look_half_s1
 );
 
   localparam QUEUE_DEPTH = 5'd16;
@@ -64,6 +72,12 @@ module hw_dec_sva (
 
   read_with_credit :
   assert property (@(posedge clk) disable iff (!rst_n) rb_rd_en |-> issue && credit_ok);
+
+  // the patch table of a half is never written while that half is being read
+  pt_write_apart :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pt_wr_valid |-> !(cmd_valid && cmd_read && (cmd_half == pt_wr_half)) &&
+      !(op_valid_s1 && op_patched_s1 && (look_half_s1 == pt_wr_half)));
 
   // decoded values, a killed job's token may be withdrawn
   dv_hold :
@@ -173,5 +187,13 @@ bind hw_dec hw_dec_sva u_sva (
     .queue_fetch     (u_queue.fetch),
     .queue_landing   (u_queue.fetch_pending_q),
     .queue_hold_ready(u_queue.u_hold.in_ready),
-    .err_held        (err_held)
+    .err_held        (err_held),
+    .pt_wr_valid     (pt_wr_valid),
+    .pt_wr_half      (pt_wr_half),
+    .cmd_valid       (u_seq.cmd_valid_q),
+    .cmd_read        (u_seq.cmd_read_q),
+    .cmd_half        (u_seq.cmd_half_q),
+    .op_valid_s1     (u_seq.op_valid_s1),
+    .op_patched_s1   (u_seq.op_patched_s1),
+    .look_half_s1    (u_patch.look_half_s1)
 );

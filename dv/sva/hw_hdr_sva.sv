@@ -35,7 +35,13 @@ module hw_hdr_sva (
     input wire       wr_done,
     input wire       wr_half,
     input wire [7:0] win_count,
-    input wire [6:0] win_consume
+    input wire [6:0] win_consume,
+    input wire       pt_wr_valid,
+    input wire       pt_wr_half,
+    input wire       patch_done,
+    input wire       patch_done_half,
+    input wire       patch_idle,
+    input wire       win_eoj_pop
 );
 
   `include "hw_orc_defs.vh"
@@ -60,8 +66,7 @@ module hw_hdr_sva (
 
   a_rc_len :
   assert property (@(posedge clk) disable iff (!rst_n)
-    rc_valid && !rc_eoj |-> (rc_len != 10'd0) && (rc_len <= 10'd512) &&
-      (rc_type != RUN_PATCHED));
+    rc_valid && !rc_eoj |-> (rc_len != 10'd0) && (rc_len <= 10'd512));
 
   a_rc_repeat_len :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -91,11 +96,28 @@ module hw_hdr_sva (
   a_issue_written :
   assert property (@(posedge clk) disable iff (!rst_n)
     rc_valid && head_uses_half |-> half_owned_q[rc_half] &&
-      (half_written_q[rc_half] || (wr_done && (wr_half == rc_half))));
+      (half_written_q[rc_half] || (wr_done && (wr_half == rc_half)) ||
+       (patch_done && (patch_done_half == rc_half))));
 
   a_release_issued :
   assert property (@(posedge clk) disable iff (!rst_n)
     rb_release && !(|job_kill) |-> half_issued_q[rb_release_half]);
+
+  // patch lists go to a half that is held and not yet issued
+  a_pt_owned :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pt_wr_valid |-> half_owned_q[pt_wr_half] && !half_issued_q[pt_wr_half]);
+
+  a_patch_done_owned :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    patch_done |-> half_owned_q[patch_done_half] && !half_written_q[patch_done_half]);
+
+  a_done_apart :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    patch_done && wr_done |-> (patch_done_half != wr_half));
+
+  a_eoj_after_lists :
+  assert property (@(posedge clk) disable iff (!rst_n) win_eoj_pop |-> patch_idle);
 
   // byte window
   a_win_count :
@@ -108,7 +130,8 @@ module hw_hdr_sva (
   a_err_code :
   assert property (@(posedge clk) disable iff (!rst_n)
     hdr_err_valid |-> (hdr_err_code == ERR_HDR_TRUNCATED) || (hdr_err_code == ERR_HDR_VARINT) ||
-      (hdr_err_code == ERR_HDR_PB_UNBUILT));
+      (hdr_err_code == ERR_HDR_PB_WIDTH) || (hdr_err_code == ERR_HDR_PB_INDEX) ||
+      (hdr_err_code == ERR_HDR_PB_FILLER));
 
   a_err_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) hdr_err_valid |=> !hdr_err_valid);

@@ -1,4 +1,5 @@
 hw_dec_seq.v
+hw_dec_patch.v
 hw_dec_delta.v
 hw_dec_check.v
 hw_dec_queue.v

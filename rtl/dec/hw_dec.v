@@ -19,6 +19,13 @@ module hw_dec (
     rb_rd_data,
     rb_release,
     rb_release_half,
+    pt_wr_valid,
+    pt_wr_half,
+    pt_wr_clear,
+    pt_wr_lanes,
+    pt_wr_ordinal,
+    pt_wr_index,
+    pt_wr_value,
     job_width,
     job_signed,
     job_count,
@@ -43,6 +50,9 @@ module hw_dec (
   `include "hw_orc_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
+  localparam PT_ORDINAL_W = 5;
+  localparam PT_INDEX_W = 9;
+
   input wire clk;
   input wire rst_n;
   input wire rc_valid;
@@ -63,6 +73,13 @@ module hw_dec (
   input wire [HW_LANES*HW_VALUE_W-1:0] rb_rd_data;
   output wire rb_release;
   output wire rb_release_half;
+  input wire pt_wr_valid;
+  input wire pt_wr_half;
+  input wire pt_wr_clear;
+  input wire [HW_LANES-1:0] pt_wr_lanes;
+  input wire [HW_LANES*PT_ORDINAL_W-1:0] pt_wr_ordinal;
+  input wire [HW_LANES*PT_INDEX_W-1:0] pt_wr_index;
+  input wire [HW_LANES*HW_VALUE_W-1:0] pt_wr_value;
   input wire [HW_SLOTS*2-1:0] job_width;
   input wire [HW_SLOTS-1:0] job_signed;
   input wire [HW_SLOTS*HW_COUNT_W-1:0] job_count;
@@ -118,6 +135,7 @@ module hw_dec (
   wire op_eoj_s1;
   wire op_repeat_s1;
   wire op_delta_s1;
+  wire op_patched_s1;
   wire op_fixed_s1;
   wire op_first_group_s1;
   wire [HW_LANE_CNT_W-1:0] op_count_s1;
@@ -158,6 +176,7 @@ module hw_dec (
       .op_eoj_s1        (op_eoj_s1),
       .op_repeat_s1     (op_repeat_s1),
       .op_delta_s1      (op_delta_s1),
+      .op_patched_s1    (op_patched_s1),
       .op_fixed_s1      (op_fixed_s1),
       .op_first_group_s1(op_first_group_s1),
       .op_count_s1      (op_count_s1),
@@ -207,6 +226,26 @@ module hw_dec (
     op_doff_s1
   };
 
+  // patch table on the buffer read path
+  wire [LANES_W-1:0] patch_data_s1;
+
+  hw_dec_patch u_patch (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .pt_wr_valid  (pt_wr_valid),
+      .pt_wr_half   (pt_wr_half),
+      .pt_wr_clear  (pt_wr_clear),
+      .pt_wr_lanes  (pt_wr_lanes),
+      .pt_wr_ordinal(pt_wr_ordinal),
+      .pt_wr_index  (pt_wr_index),
+      .pt_wr_value  (pt_wr_value),
+      .look_en      (rb_rd_en),
+      .look_half    (rb_rd_half),
+      .look_group   (rb_rd_group),
+      .op_patched_s1(op_patched_s1),
+      .patch_data_s1(patch_data_s1)
+  );
+
   // partial-sum tree and running sum
   wire sum_valid_s7;
   wire [LANES_W-1:0] sum_data_s7;
@@ -220,6 +259,7 @@ module hw_dec (
       .op_valid_s1      (op_valid_s1),
       .op_repeat_s1     (op_repeat_s1),
       .op_delta_s1      (op_delta_s1),
+      .op_patched_s1    (op_patched_s1),
       .op_fixed_s1      (op_fixed_s1),
       .op_first_group_s1(op_first_group_s1),
       .op_count_s1      (op_count_s1),
@@ -227,6 +267,7 @@ module hw_dec (
       .op_step_s1       (op_step_s1),
       .op_meta_s1       (op_meta_s1),
       .rb_rd_data       (rb_rd_data),
+      .patch_data_s1    (patch_data_s1),
       .sum_valid_s7     (sum_valid_s7),
       .sum_data_s7      (sum_data_s7),
       .sum_meta_s7      (sum_meta_s7)

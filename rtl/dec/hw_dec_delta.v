@@ -6,6 +6,7 @@ module hw_dec_delta #(
     op_valid_s1,
     op_repeat_s1,
     op_delta_s1,
+    op_patched_s1,
     op_fixed_s1,
     op_first_group_s1,
     op_count_s1,
@@ -13,6 +14,7 @@ module hw_dec_delta #(
     op_step_s1,
     op_meta_s1,
     rb_rd_data,
+    patch_data_s1,
     sum_valid_s7,
     sum_data_s7,
     sum_meta_s7
@@ -32,6 +34,7 @@ module hw_dec_delta #(
   input wire op_valid_s1;
   input wire op_repeat_s1;
   input wire op_delta_s1;
+  input wire op_patched_s1;
   input wire op_fixed_s1;
   input wire op_first_group_s1;
   input wire [HW_LANE_CNT_W-1:0] op_count_s1;
@@ -39,6 +42,7 @@ module hw_dec_delta #(
   input wire [HW_VALUE_W-1:0] op_step_s1;
   input wire [META_W-1:0] op_meta_s1;
   input wire [LANES_W-1:0] rb_rd_data;
+  input wire [LANES_W-1:0] patch_data_s1;
   output reg sum_valid_s7;
   output reg [LANES_W-1:0] sum_data_s7;
   output reg [META_W-1:0] sum_meta_s7;
@@ -47,6 +51,8 @@ module hw_dec_delta #(
   reg lane_valid_s2;
   reg lane_delta_s2;
   reg lane_first_group_s2;
+  reg lane_patched_s2;
+  reg [HW_VALUE_W-1:0] lane_base_s2;
   reg [LANES_W-1:0] lane_data_s2;
   reg [META_W-1:0] lane_meta_s2;
   wire [LANES_W-1:0] lane_data_d;
@@ -65,7 +71,7 @@ module hw_dec_delta #(
 
       assign lane_data_d[i*HW_VALUE_W+:HW_VALUE_W] = !lane_active ? {HW_VALUE_W{1'b0}} :
           lane_takes_value ? op_value_s1 : lane_takes_step ? op_step_s1 :
-          rb_rd_data[i*HW_VALUE_W+:HW_VALUE_W];
+          rb_rd_data[i*HW_VALUE_W+:HW_VALUE_W] | patch_data_s1[i*HW_VALUE_W+:HW_VALUE_W];
     end
   endgenerate
 
@@ -81,12 +87,14 @@ module hw_dec_delta #(
     if (op_valid_s1) begin
       lane_delta_s2 <= op_delta_s1;
       lane_first_group_s2 <= op_first_group_s1;
+      lane_patched_s2 <= op_patched_s1;
+      lane_base_s2 <= op_value_s1;
       lane_data_s2 <= lane_data_d;
       lane_meta_s2 <= op_meta_s1;
     end
   end
 
-  // partial-sum tree, other run types pass through unchanged
+  // partial-sum tree, the first level adds a patched run's base, other run types pass through
   wire tree_valid[0:TREE_LEVELS];
   wire tree_delta[0:TREE_LEVELS];
   wire tree_first_group[0:TREE_LEVELS];
@@ -111,13 +119,24 @@ module hw_dec_delta #(
       wire [LANES_W-1:0] level_sum;
 
       for (i = 0; i < HW_LANES; i = i + 1) begin : g_add
-        if (i < DISTANCE) begin : g_pass
+        if ((i < DISTANCE) && (k == 0)) begin : g_base
+          wire [HW_VALUE_W-1:0] base_addend;
+
+          assign base_addend = lane_patched_s2 ? lane_base_s2 : {HW_VALUE_W{1'b0}};
+          assign level_sum[i*HW_VALUE_W+:HW_VALUE_W] =
+              tree_data[k][i*HW_VALUE_W+:HW_VALUE_W] + base_addend;
+        end else if (i < DISTANCE) begin : g_pass
           assign level_sum[i*HW_VALUE_W+:HW_VALUE_W] = tree_data[k][i*HW_VALUE_W+:HW_VALUE_W];
         end else begin : g_sum
           wire [HW_VALUE_W-1:0] addend;
 
-          assign addend = tree_delta[k] ? tree_data[k][(i-DISTANCE)*HW_VALUE_W+:HW_VALUE_W] :
-              {HW_VALUE_W{1'b0}};
+          if (k == 0) begin : g_first
+            assign addend = tree_delta[k] ? tree_data[k][(i-DISTANCE)*HW_VALUE_W+:HW_VALUE_W] :
+                lane_patched_s2 ? lane_base_s2 : {HW_VALUE_W{1'b0}};
+          end else begin : g_later
+            assign addend = tree_delta[k] ? tree_data[k][(i-DISTANCE)*HW_VALUE_W+:HW_VALUE_W] :
+                {HW_VALUE_W{1'b0}};
+          end
           assign level_sum[i*HW_VALUE_W+:HW_VALUE_W] =
               tree_data[k][i*HW_VALUE_W+:HW_VALUE_W] + addend;
         end

@@ -27,6 +27,7 @@ module hw_dec_seq (
     op_eoj_s1,
     op_repeat_s1,
     op_delta_s1,
+    op_patched_s1,
     op_fixed_s1,
     op_first_group_s1,
     op_count_s1,
@@ -76,6 +77,7 @@ module hw_dec_seq (
   output reg op_eoj_s1;
   output reg op_repeat_s1;
   output reg op_delta_s1;
+  output reg op_patched_s1;
   output reg op_fixed_s1;
   output reg op_first_group_s1;
   output reg [HW_LANE_CNT_W-1:0] op_count_s1;
@@ -222,6 +224,7 @@ module hw_dec_seq (
       op_eoj_s1 <= cmd_eoj_q;
       op_repeat_s1 <= !cmd_eoj_q && (cmd_type_q == RUN_SHORT_REPEAT);
       op_delta_s1 <= !cmd_eoj_q && (cmd_type_q == RUN_DELTA);
+      op_patched_s1 <= !cmd_eoj_q && (cmd_type_q == RUN_PATCHED);
       op_fixed_s1 <= cmd_fixed_q;
       op_first_group_s1 <= (cmd_group_q == {RB_GROUP_W{1'b0}});
       op_count_s1 <= issue_count;

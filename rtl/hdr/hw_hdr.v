@@ -30,6 +30,13 @@ module hw_hdr (
     rb_rd_data,
     rb_release,
     rb_release_half,
+    pt_wr_valid,
+    pt_wr_half,
+    pt_wr_clear,
+    pt_wr_lanes,
+    pt_wr_ordinal,
+    pt_wr_index,
+    pt_wr_value,
     hdr_err_valid,
     hdr_err_slot,
     hdr_err_code,
@@ -42,6 +49,9 @@ module hw_hdr (
   `include "hw_orc_defs.vh"
   `include "hw_tok.vh"
   /* verilator lint_on UNUSEDPARAM */
+
+  localparam PT_ORDINAL_W = 5;
+  localparam PT_INDEX_W = 9;
 
   input wire clk;
   input wire rst_n;
@@ -74,6 +84,13 @@ module hw_hdr (
   output wire [HW_LANES*HW_VALUE_W-1:0] rb_rd_data;
   input wire rb_release;
   input wire rb_release_half;
+  output wire pt_wr_valid;
+  output wire pt_wr_half;
+  output wire pt_wr_clear;
+  output wire [HW_LANES-1:0] pt_wr_lanes;
+  output wire [HW_LANES*PT_ORDINAL_W-1:0] pt_wr_ordinal;
+  output wire [HW_LANES*PT_INDEX_W-1:0] pt_wr_index;
+  output wire [HW_LANES*HW_VALUE_W-1:0] pt_wr_value;
   output wire hdr_err_valid;
   output wire [HW_SLOT_W-1:0] hdr_err_slot;
   output wire [7:0] hdr_err_code;
@@ -88,11 +105,15 @@ module hw_hdr (
   localparam PARSE_BYTES = 12;
   localparam UNPACK_STAGES = 2;
   localparam HALVES = 2;
+  localparam LIST_W = 640;
+  localparam WIDTH_W = 7;
+  localparam PATCH_STAGES = 4;
 
   // byte window
   wire [6:0] win_consume;
   wire win_eoj_pop;
   wire [HW_DATA_W-1:0] win_data;
+  wire [LIST_W-1:0] win_list;
   wire [WIN_COUNT_W-1:0] win_count;
   wire [HW_SLOT_W-1:0] win_slot;
   wire [HW_DOFF_W-1:0] win_head_doff;
@@ -121,6 +142,7 @@ module hw_hdr (
       .win_consume   (win_consume),
       .win_eoj_pop   (win_eoj_pop),
       .win_data      (win_data),
+      .win_list      (win_list),
       .win_count     (win_count),
       .win_slot      (win_slot),
       .win_head_doff (win_head_doff),
@@ -150,47 +172,79 @@ module hw_hdr (
   wire step_unzigzag;
   wire step_negate;
   wire step_last;
+  wire list_valid;
+  wire list_first;
+  wire list_last;
+  wire [HW_LANE_CNT_W-1:0] list_lanes;
+  wire [4:0] list_code;
+  wire [WIDTH_W-1:0] list_patch_width;
+  wire [WIDTH_W-1:0] list_width;
+  wire [HW_RUN_LEN_W-1:0] list_len;
+  wire [HW_SOFF_W-1:0] list_soff;
+  wire [HW_DOFF_W-1:0] list_doff;
+  wire patch_idle;
+  wire patch_fail;
+  wire [HW_SLOT_W-1:0] patch_fail_slot;
+  wire [7:0] patch_fail_code;
+  wire [HW_SOFF_W-1:0] patch_fail_soff;
+  wire [HW_DOFF_W-1:0] patch_fail_doff;
   wire parse_held;
   wire [HW_SLOT_W-1:0] parse_slot;
 
   hw_hdr_parse u_parse (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .win_data     (win_data[PARSE_BYTES*8-1:0]),
-      .win_count    (win_count),
-      .win_slot     (win_slot),
-      .win_head_doff(win_head_doff),
-      .win_head_soff(win_head_soff),
-      .win_soff_ok  (win_soff_ok),
-      .win_eoj      (win_eoj),
-      .win_eoj_slot (win_eoj_slot),
-      .win_eoj_soff (win_eoj_soff),
-      .win_eoj_doff (win_eoj_doff),
-      .win_consume  (win_consume),
-      .win_eoj_pop  (win_eoj_pop),
-      .job_signed   (job_signed),
-      .job_kill     (job_kill),
-      .cmd_ready    (cmd_in_ready),
-      .cmd_push     (cmd_push),
-      .cmd_data     (cmd_in_data),
-      .alloc_ok     (alloc_ok),
-      .alloc_half   (alloc_half),
-      .alloc_take   (alloc_take),
-      .step_valid   (step_valid),
-      .step_slot    (step_slot),
-      .step_half    (step_half),
-      .step_code    (step_code),
-      .step_index   (step_index),
-      .step_unzigzag(step_unzigzag),
-      .step_negate  (step_negate),
-      .step_last    (step_last),
-      .parse_held   (parse_held),
-      .parse_slot   (parse_slot),
-      .err_valid    (hdr_err_valid),
-      .err_slot     (hdr_err_slot),
-      .err_code     (hdr_err_code),
-      .err_soff     (hdr_err_soff),
-      .err_doff     (hdr_err_doff)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .win_data        (win_data[PARSE_BYTES*8-1:0]),
+      .win_count       (win_count),
+      .win_slot        (win_slot),
+      .win_head_doff   (win_head_doff),
+      .win_head_soff   (win_head_soff),
+      .win_soff_ok     (win_soff_ok),
+      .win_eoj         (win_eoj),
+      .win_eoj_slot    (win_eoj_slot),
+      .win_eoj_soff    (win_eoj_soff),
+      .win_eoj_doff    (win_eoj_doff),
+      .win_consume     (win_consume),
+      .win_eoj_pop     (win_eoj_pop),
+      .job_signed      (job_signed),
+      .job_kill        (job_kill),
+      .cmd_ready       (cmd_in_ready),
+      .cmd_push        (cmd_push),
+      .cmd_data        (cmd_in_data),
+      .alloc_ok        (alloc_ok),
+      .alloc_half      (alloc_half),
+      .alloc_take      (alloc_take),
+      .step_valid      (step_valid),
+      .step_slot       (step_slot),
+      .step_half       (step_half),
+      .step_code       (step_code),
+      .step_index      (step_index),
+      .step_unzigzag   (step_unzigzag),
+      .step_negate     (step_negate),
+      .step_last       (step_last),
+      .list_valid      (list_valid),
+      .list_first      (list_first),
+      .list_last       (list_last),
+      .list_lanes      (list_lanes),
+      .list_code       (list_code),
+      .list_patch_width(list_patch_width),
+      .list_width      (list_width),
+      .list_len        (list_len),
+      .list_soff       (list_soff),
+      .list_doff       (list_doff),
+      .patch_idle      (patch_idle),
+      .patch_fail      (patch_fail),
+      .patch_fail_slot (patch_fail_slot),
+      .patch_fail_code (patch_fail_code),
+      .patch_fail_soff (patch_fail_soff),
+      .patch_fail_doff (patch_fail_doff),
+      .parse_held      (parse_held),
+      .parse_slot      (parse_slot),
+      .err_valid       (hdr_err_valid),
+      .err_slot        (hdr_err_slot),
+      .err_code        (hdr_err_code),
+      .err_soff        (hdr_err_soff),
+      .err_doff        (hdr_err_doff)
   );
 
   // unpacker and run buffer
@@ -235,6 +289,49 @@ module hw_hdr (
       .rb_rd_data (rb_rd_data)
   );
 
+  // patch list
+  wire patch_done;
+  wire patch_done_half;
+  wire [PATCH_STAGES-1:0] patch_valid;
+  wire [PATCH_STAGES*HW_SLOT_W-1:0] patch_slots;
+
+  hw_hdr_patch u_patch (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .job_kill        (job_kill),
+      .list_valid      (list_valid),
+      .list_slot       (step_slot),
+      .list_half       (step_half),
+      .list_first      (list_first),
+      .list_last       (list_last),
+      .list_lanes      (list_lanes),
+      .list_code       (list_code),
+      .list_patch_width(list_patch_width),
+      .list_width      (list_width),
+      .list_len        (list_len),
+      .list_soff       (list_soff),
+      .list_doff       (list_doff),
+      .list_data       (win_list),
+      .pt_wr_valid     (pt_wr_valid),
+      .pt_wr_half      (pt_wr_half),
+      .pt_wr_clear     (pt_wr_clear),
+      .pt_wr_lanes     (pt_wr_lanes),
+      .pt_wr_ordinal   (pt_wr_ordinal),
+      .pt_wr_index     (pt_wr_index),
+      .pt_wr_value     (pt_wr_value),
+      .patch_done      (patch_done),
+      .patch_done_half (patch_done_half),
+      .patch_fail      (patch_fail),
+      .patch_fail_slot (patch_fail_slot),
+      .patch_fail_code (patch_fail_code),
+      .patch_fail_soff (patch_fail_soff),
+      .patch_fail_doff (patch_fail_doff),
+      .patch_valid     (patch_valid),
+      .patch_slots     (patch_slots)
+  );
+
+  assign patch_idle = ~|patch_valid;
+
   // command queue
   wire cmd_out_valid;
   wire cmd_pop;
@@ -277,8 +374,10 @@ module hw_hdr (
 
   // a command dropped for a kill never reaches hw_dec, so its half is freed here
   wire head_killed = cmd_out_valid && job_kill[head_slot];
-  // the last group of a half is written in this cycle, so hw_dec can read it from the next
-  wire last_write = wr_done && (wr_half == rc_half);
+  // the last group or patch list of a half is written in this cycle, so hw_dec can read it from
+  // the next
+  wire last_write = (wr_done && (wr_half == rc_half)) ||
+      (patch_done && (patch_done_half == rc_half));
   wire head_ready = !head_uses_half || half_written_q[rc_half] || last_write;
   wire rc_fire = rc_valid && rc_ready;
 
@@ -308,7 +407,7 @@ module hw_hdr (
         end else if (half_owned_q[h] && job_kill[half_slot_q[h*HW_SLOT_W+:HW_SLOT_W]]) begin
           half_owned_q[h] <= 1'b0;
         end else begin
-          if (wr_done && (wr_half == h[0])) begin
+          if ((wr_done && (wr_half == h[0])) || (patch_done && (patch_done_half == h[0]))) begin
             half_written_q[h] <= 1'b1;
           end
           if (rc_fire && head_uses_half && (rc_half == h[0])) begin
@@ -345,7 +444,17 @@ module hw_hdr (
 
   // busy from registered state
   reg [HW_SLOTS-1:0] busy;
+  reg [HW_SLOTS*PATCH_STAGES-1:0] patch_match;
   integer b;
+  integer p;
+
+  always @(*) begin
+    for (b = 0; b < HW_SLOTS; b = b + 1) begin
+      for (p = 0; p < PATCH_STAGES; p = p + 1) begin
+        patch_match[b*PATCH_STAGES+p] = patch_slots[p*HW_SLOT_W+:HW_SLOT_W] == b[HW_SLOT_W-1:0];
+      end
+    end
+  end
 
   always @(*) begin
     for (b = 0; b < HW_SLOTS; b = b + 1) begin
@@ -354,6 +463,7 @@ module hw_hdr (
           (parse_held && (parse_slot == b[HW_SLOT_W-1:0])) ||
           (unpack_valid[0] && (unpack_slots[0+:HW_SLOT_W] == b[HW_SLOT_W-1:0])) ||
           (unpack_valid[1] && (unpack_slots[HW_SLOT_W+:HW_SLOT_W] == b[HW_SLOT_W-1:0])) ||
+          (|(patch_valid & patch_match[b*PATCH_STAGES+:PATCH_STAGES])) ||
           (slot_cmds_q[b] != {(CMD_DEPTH_W + 1) {1'b0}}) ||
           (half_owned_q[0] && (half_slot_q[0+:HW_SLOT_W] == b[HW_SLOT_W-1:0])) ||
           (half_owned_q[1] && (half_slot_q[HW_SLOT_W+:HW_SLOT_W] == b[HW_SLOT_W-1:0]));

@@ -29,6 +29,22 @@ module hw_hdr_parse (
     step_unzigzag,
     step_negate,
     step_last,
+    list_valid,
+    list_first,
+    list_last,
+    list_lanes,
+    list_code,
+    list_patch_width,
+    list_width,
+    list_len,
+    list_soff,
+    list_doff,
+    patch_idle,
+    patch_fail,
+    patch_fail_slot,
+    patch_fail_code,
+    patch_fail_soff,
+    patch_fail_doff,
     parse_held,
     parse_slot,
     err_valid,
@@ -51,11 +67,15 @@ module hw_hdr_parse (
   localparam STEP_BYTES_W = 7;
   localparam STEPS_W = 7;
   localparam WIDTH_W = 7;
+  localparam LIST_STEP_W = 2;
+  localparam BASE_BYTES_MAX = 8;
+  localparam PB_HEAD_BYTES = 4;
 
-  localparam [1:0] ST_HEADER = 2'd0;
-  localparam [1:0] ST_VARINT = 2'd1;
-  localparam [1:0] ST_DATA = 2'd2;
-  localparam [1:0] ST_ERROR = 2'd3;
+  localparam [2:0] ST_HEADER = 3'd0;
+  localparam [2:0] ST_VARINT = 3'd1;
+  localparam [2:0] ST_DATA = 3'd2;
+  localparam [2:0] ST_PATCH = 3'd3;
+  localparam [2:0] ST_ERROR = 3'd4;
 
   input wire clk;
   input wire rst_n;
@@ -87,6 +107,22 @@ module hw_hdr_parse (
   output wire step_unzigzag;
   output wire step_negate;
   output wire step_last;
+  output reg list_valid;
+  output wire list_first;
+  output wire list_last;
+  output wire [HW_LANE_CNT_W-1:0] list_lanes;
+  output wire [4:0] list_code;
+  output wire [WIDTH_W-1:0] list_patch_width;
+  output wire [WIDTH_W-1:0] list_width;
+  output wire [HW_RUN_LEN_W-1:0] list_len;
+  output wire [HW_SOFF_W-1:0] list_soff;
+  output wire [HW_DOFF_W-1:0] list_doff;
+  input wire patch_idle;
+  input wire patch_fail;
+  input wire [HW_SLOT_W-1:0] patch_fail_slot;
+  input wire [7:0] patch_fail_code;
+  input wire [HW_SOFF_W-1:0] patch_fail_soff;
+  input wire [HW_DOFF_W-1:0] patch_fail_doff;
   output wire parse_held;
   output wire [HW_SLOT_W-1:0] parse_slot;
   output wire err_valid;
@@ -112,6 +148,31 @@ module hw_hdr_parse (
     end
   endfunction
 
+  function [4:0] closest_code;
+    input [WIDTH_W-1:0] bits;
+    begin
+      if (bits <= 7'd24) begin
+        closest_code = bits[4:0] - 5'd1;
+      end else if (bits <= 7'd26) begin
+        closest_code = 5'd24;
+      end else if (bits <= 7'd28) begin
+        closest_code = 5'd25;
+      end else if (bits <= 7'd30) begin
+        closest_code = 5'd26;
+      end else if (bits <= 7'd32) begin
+        closest_code = 5'd27;
+      end else if (bits <= 7'd40) begin
+        closest_code = 5'd28;
+      end else if (bits <= 7'd48) begin
+        closest_code = 5'd29;
+      end else if (bits <= 7'd56) begin
+        closest_code = 5'd30;
+      end else begin
+        closest_code = 5'd31;
+      end
+    end
+  endfunction
+
   function [HW_VALUE_W-1:0] unzigzag;
     input [HW_VALUE_W-1:0] value;
     begin
@@ -119,7 +180,7 @@ module hw_hdr_parse (
     end
   endfunction
 
-  reg [1:0] state_q;
+  reg [2:0] state_q;
   reg [HW_SLOT_W-1:0] run_slot_q;
   reg [HW_SOFF_W-1:0] run_soff_q;
   reg [HW_DOFF_W-1:0] run_doff_q;
@@ -138,6 +199,13 @@ module hw_hdr_parse (
   reg [STEP_BYTES_W-1:0] run_step_bytes_q;
   reg [STEP_BYTES_W-1:0] run_last_bytes_q;
   reg [HW_VALUE_W-1:0] run_first_q;
+  reg run_sign_q;
+  reg [WIDTH_W-1:0] run_width_q;
+  reg [WIDTH_W-1:0] run_patch_width_q;
+  reg [4:0] run_entry_code_q;
+  reg [WIDTH_W-1:0] run_entry_width_q;
+  reg [4:0] run_entries_q;
+  reg [LIST_STEP_W-1:0] list_step_q;
   reg err_valid_q;
   reg [HW_SLOT_W-1:0] err_slot_q;
   reg [7:0] err_code_q;
@@ -165,6 +233,27 @@ module hw_hdr_parse (
   generate
     for (gi = 0; gi < 8; gi = gi + 1) begin : g_repeat
       assign repeat_be[HW_VALUE_W-1-8*gi-:8] = win_data[8*(gi+1)+:8];
+    end
+  endgenerate
+
+  // patched-base header and sign-magnitude base
+  wire [7:0] byte2 = win_data[23:16];
+  wire [7:0] byte3 = win_data[31:24];
+  wire [2:0] pb_base_size = byte2[7:5];
+  wire [WIDTH_W-1:0] pb_patch_width = code_width(byte2[4:0]);
+  wire [WIDTH_W-1:0] pb_entry_bits = pb_patch_width + {4'd0, byte3[7:5]} + 7'd1;
+  wire [4:0] pb_entry_code = closest_code(pb_entry_bits);
+  wire pb_width_bad = pb_entry_bits > 7'd64;
+  wire [WIN_COUNT_W-1:0] pb_need = {5'd0, pb_base_size} + 8'd5;
+  wire [HW_VALUE_W-1:0] pb_be;
+  wire [HW_VALUE_W-1:0] pb_raw = pb_be >> {~pb_base_size, 3'b000};
+  wire [HW_VALUE_W-1:0] pb_sign_mask = {{(HW_VALUE_W - 8) {1'b0}}, 8'h80} << {pb_base_size, 3'b000};
+  wire pb_sign = |(pb_raw & pb_sign_mask);
+  wire [HW_VALUE_W-1:0] pb_magnitude = pb_raw & ~pb_sign_mask;
+
+  generate
+    for (gi = 0; gi < BASE_BYTES_MAX; gi = gi + 1) begin : g_base
+      assign pb_be[HW_VALUE_W-1-8*gi-:8] = win_data[8*(PB_HEAD_BYTES+gi)+:8];
     end
   endgenerate
 
@@ -218,6 +307,41 @@ module hw_hdr_parse (
 
   wire data_last = run_steps_q == {{(STEPS_W - 1) {1'b0}}, 1'b1};
   wire [STEP_BYTES_W-1:0] data_need = data_last ? run_last_bytes_q : run_step_bytes_q;
+  wire run_patched = run_type_q == RUN_PATCHED;
+  wire [HW_VALUE_W-1:0] run_base = run_sign_q ? {HW_VALUE_W{1'b0}} - run_first_q : run_first_q;
+
+  // patch list geometry, one cycle behind the header registers
+  // 16 entries per step up to 40 bits and 8 above, so a step never needs more than 80 bytes
+  reg [HW_LANE_CNT_W-1:0] list_full_lanes_q;
+  reg [HW_LANE_CNT_W-1:0] list_tail_lanes_q;
+  reg [LIST_STEP_W-1:0] list_last_step_q;
+  reg [STEP_BYTES_W-1:0] list_step_bytes_q;
+  reg [STEP_BYTES_W-1:0] list_tail_bytes_q;
+
+  wire list_wide = run_entry_code_q > 5'd28;
+  wire list_empty = run_entries_q == 5'd0;
+  wire [HW_LANE_CNT_W-1:0] list_full_lanes = list_wide ? 5'd8 : 5'd16;
+  wire [3:0] list_rem = list_wide ? {1'b0, run_entries_q[2:0]} : run_entries_q[3:0];
+  wire [HW_LANE_CNT_W-1:0] list_tail_lanes = list_empty ? 5'd0 :
+      (list_rem == 4'd0) ? list_full_lanes : {1'b0, list_rem};
+  wire [LIST_STEP_W-1:0] list_last_step = list_empty ? 2'd0 :
+      list_wide ? run_entries_q[4:3] - {1'b0, run_entries_q[2:0] == 3'd0} :
+      {1'b0, run_entries_q[4] && (run_entries_q[3:0] != 4'd0)};
+  wire [9:0] list_tail_bits = {5'd0, list_tail_lanes} * {3'd0, run_entry_width_q};
+  wire [STEP_BYTES_W-1:0] list_tail_bytes = list_tail_bits[9:3] + {6'd0, |list_tail_bits[2:0]};
+  wire [STEP_BYTES_W-1:0] list_step_bytes = list_wide ? run_entry_width_q :
+      {run_entry_width_q[5:0], 1'b0};
+
+  always @(posedge clk) begin
+    list_full_lanes_q <= list_full_lanes;
+    list_tail_lanes_q <= list_tail_lanes;
+    list_last_step_q  <= list_last_step;
+    list_step_bytes_q <= list_step_bytes;
+    list_tail_bytes_q <= list_tail_bytes;
+  end
+
+  wire list_final = list_step_q == list_last_step_q;
+  wire [STEP_BYTES_W-1:0] list_need = list_final ? list_tail_bytes_q : list_step_bytes_q;
 
   // command fields
   reg cmd_uses_half;
@@ -247,8 +371,9 @@ module hw_hdr_parse (
   };
 
   // next action
-  reg [1:0] state_d;
+  reg [2:0] state_d;
   reg head_take;
+  reg list_take;
   reg varint_take;
   reg step_take;
   reg fail;
@@ -262,7 +387,9 @@ module hw_hdr_parse (
     cmd_push = 1'b0;
     alloc_take = 1'b0;
     step_valid = 1'b0;
+    list_valid = 1'b0;
     head_take = 1'b0;
+    list_take = 1'b0;
     varint_take = 1'b0;
     step_take = 1'b0;
     fail = 1'b0;
@@ -283,7 +410,8 @@ module hw_hdr_parse (
     case (state_q)
       ST_HEADER: begin
         if (win_count == 8'd0) begin
-          if (win_eoj && cmd_ready) begin
+          // the job ends only after its last patch list is checked
+          if (win_eoj && cmd_ready && patch_idle) begin
             cmd_push = 1'b1;
             cmd_eoj = 1'b1;
             cmd_slot = win_eoj_slot;
@@ -317,9 +445,18 @@ module hw_hdr_parse (
               end
             end
             RUN_PATCHED: begin
-              fail = 1'b1;
-              fail_here = 1'b1;
-              fail_code = ERR_HDR_PB_UNBUILT;
+              if ((win_count >= 8'd4) && pb_width_bad) begin
+                fail = 1'b1;
+                fail_here = 1'b1;
+                fail_code = ERR_HDR_PB_WIDTH;
+              end else if (win_count >= pb_need) begin
+                head_take = 1'b1;
+                win_consume = pb_need[6:0];
+                state_d = ST_DATA;
+              end else if (win_eoj) begin
+                fail = 1'b1;
+                fail_here = 1'b1;
+              end
             end
             default: begin
               if (win_count >= 8'd2 && base_found) begin
@@ -368,7 +505,7 @@ module hw_hdr_parse (
         cmd_slot = run_slot_q;
         cmd_type = run_type_q;
         cmd_len = run_len_q;
-        cmd_first = run_first_q;
+        cmd_first = run_base;
         cmd_delta = run_slope_q;
         cmd_soff = run_soff_q;
         cmd_doff = run_doff_q;
@@ -383,8 +520,22 @@ module hw_hdr_parse (
               step_take = 1'b1;
               win_consume = data_need;
               if (data_last) begin
-                state_d = ST_HEADER;
+                state_d = run_patched ? ST_PATCH : ST_HEADER;
               end
+            end
+          end else if (win_eoj) begin
+            fail = 1'b1;
+          end
+        end
+      end
+      ST_PATCH: begin
+        if (!window_killed) begin
+          if (win_count >= {1'b0, list_need}) begin
+            list_valid  = 1'b1;
+            list_take   = 1'b1;
+            win_consume = list_need;
+            if (list_final) begin
+              state_d = ST_HEADER;
             end
           end else if (win_eoj) begin
             fail = 1'b1;
@@ -396,10 +547,13 @@ module hw_hdr_parse (
       end
     endcase
 
+    // a fault waits for the patch lists in flight, which belong to earlier runs and win
     if (fail) begin
-      state_d = ST_ERROR;
+      state_d = patch_idle ? ST_ERROR : state_q;
     end
   end
+
+  wire fail_now = fail && patch_idle;
 
   // run state
   wire parse_killed = (state_q == ST_ERROR) ? job_kill[err_slot_q] :
@@ -412,6 +566,8 @@ module hw_hdr_parse (
       run_started_q <= 1'b0;
     end else if (parse_killed) begin
       state_q <= ST_HEADER;
+    end else if (patch_fail) begin
+      state_q <= ST_ERROR;
     end else begin
       state_q <= state_d;
       if (head_take) begin
@@ -430,7 +586,7 @@ module hw_hdr_parse (
       run_type_q <= head_type;
       run_buffer_q <= head_buffer;
       run_code_q <= head_code;
-      run_unzigzag_q <= signed_job && !head_delta;
+      run_unzigzag_q <= signed_job && (head_type == RUN_DIRECT);
       run_negate_q <= 1'b0;
       run_len_q <= head_len;
       run_index_q <= head_delta ? 10'd2 : 10'd0;
@@ -438,7 +594,17 @@ module hw_hdr_parse (
       run_steps_q <= head_steps;
       run_step_bytes_q <= head_step_bytes;
       run_last_bytes_q <= head_last_bytes;
-      run_first_q <= base_value;
+      run_first_q <= (head_type == RUN_PATCHED) ? pb_magnitude : base_value;
+      run_sign_q <= (head_type == RUN_PATCHED) && pb_sign;
+      run_width_q <= head_width;
+      run_patch_width_q <= pb_patch_width;
+      run_entry_code_q <= pb_entry_code;
+      run_entry_width_q <= code_width(pb_entry_code);
+      run_entries_q <= (head_type == RUN_PATCHED) ? byte3[4:0] : 5'd0;
+      list_step_q <= {LIST_STEP_W{1'b0}};
+    end
+    if (list_take) begin
+      list_step_q <= list_step_q + {{(LIST_STEP_W - 1) {1'b0}}, 1'b1};
     end
     if (varint_take) begin
       run_negate_q <= slope_raw[0];
@@ -459,15 +625,21 @@ module hw_hdr_parse (
       err_valid_q <= 1'b0;
       err_slot_q  <= {HW_SLOT_W{1'b0}};
     end else begin
-      err_valid_q <= fail;
-      if (fail) begin
+      err_valid_q <= fail_now || patch_fail;
+      if (patch_fail) begin
+        err_slot_q <= patch_fail_slot;
+      end else if (fail_now) begin
         err_slot_q <= fail_here ? win_slot : run_slot_q;
       end
     end
   end
 
   always @(posedge clk) begin
-    if (fail) begin
+    if (patch_fail) begin
+      err_code_q <= patch_fail_code;
+      err_soff_q <= patch_fail_soff;
+      err_doff_q <= patch_fail_doff;
+    end else if (fail_now) begin
       err_code_q <= fail_code;
       err_soff_q <= fail_here ? win_head_soff : run_soff_q;
       err_doff_q <= fail_here ? win_head_doff : run_doff_q;
@@ -480,7 +652,16 @@ module hw_hdr_parse (
   assign step_index = run_index_q;
   assign step_unzigzag = run_unzigzag_q;
   assign step_negate = run_negate_q;
-  assign step_last = data_last;
+  assign step_last = data_last && !run_patched;
+  assign list_first = list_step_q == {LIST_STEP_W{1'b0}};
+  assign list_last = list_final;
+  assign list_lanes = list_final ? list_tail_lanes_q : list_full_lanes_q;
+  assign list_code = run_entry_code_q;
+  assign list_patch_width = run_patch_width_q;
+  assign list_width = run_width_q;
+  assign list_len = run_len_q;
+  assign list_soff = run_soff_q;
+  assign list_doff = run_doff_q;
   assign parse_held = state_q != ST_HEADER;
   assign parse_slot = (state_q == ST_ERROR) ? err_slot_q : run_slot_q;
   assign err_valid = err_valid_q;

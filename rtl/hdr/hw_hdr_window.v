@@ -13,6 +13,7 @@ module hw_hdr_window (
     win_consume,
     win_eoj_pop,
     win_data,
+    win_list,
     win_count,
     win_slot,
     win_head_doff,
@@ -42,6 +43,7 @@ module hw_hdr_window (
   localparam TRANS_DEPTH_W = 6;
   localparam TRANS_START_W = 16;
   localparam TRANS_W = TRANS_START_W + HW_SOFF_W;
+  localparam LIST_W = 640;
 
   input wire clk;
   input wire rst_n;
@@ -57,6 +59,7 @@ module hw_hdr_window (
   input wire [6:0] win_consume;
   input wire win_eoj_pop;
   output wire [HW_DATA_W-1:0] win_data;
+  output wire [LIST_W-1:0] win_list;
   output wire [WIN_COUNT_W-1:0] win_count;
   output wire [HW_SLOT_W-1:0] win_slot;
   output wire [HW_DOFF_W-1:0] win_head_doff;
@@ -211,6 +214,7 @@ module hw_hdr_window (
   end
 
   assign win_data = win_q[HW_DATA_W-1:0];
+  assign win_list = win_q[LIST_W-1:0];
   assign win_count = count_q;
   assign win_slot = slot_q;
   assign win_head_doff = head_doff_q;

@@ -114,6 +114,7 @@ class Harness:
         self.release_wait = None
         self.release_half = 0
         self.commands = 0
+        self.tables = [{}, {}]
 
     async def reset(self):
         dut = self.dut
@@ -240,6 +241,9 @@ class Harness:
                             f"slot {job.slot} value {index}: got {got:#x} want "
                             f"{run.buffer[index]:#x}")
 
+        if int(dut.pt_wr_valid.value):
+            self.table_write()
+
         if int(dut.rc_valid.value) and int(dut.rc_ready.value):
             self.command()
 
@@ -261,6 +265,30 @@ class Harness:
                     if job.slot == slot and job.killed and not job.done:
                         job.done = True
                         job.end_cycle = self.cycle
+
+    def table_write(self):
+        dut = self.dut
+        half = int(dut.pt_wr_half.value)
+        if int(dut.pt_wr_clear.value):
+            self.tables[half] = {}
+        lanes = int(dut.pt_wr_lanes.value)
+        ordinals = int(dut.pt_wr_ordinal.value)
+        indices = int(dut.pt_wr_index.value)
+        values = int(dut.pt_wr_value.value)
+        for lane in range(LANES):
+            if lanes >> lane & 1:
+                index = indices >> (9 * lane) & 0x1FF
+                self.tables[half][index] = (ordinals >> (5 * lane) & 0x1F,
+                                            values >> (64 * lane) & rl.MASK)
+
+    def check_table(self, slot, index, run, half):
+        table = self.tables[half]
+        assert sorted(table) == sorted(run.patches), (
+            f"slot {slot} cmd {index}: patched indices {sorted(table)} want {sorted(run.patches)}")
+        for ordinal, patched in enumerate(sorted(run.patches)):
+            got = table[patched]
+            want = (ordinal, run.patches[patched])
+            assert got == want, f"slot {slot} cmd {index} patch at {patched}: got {got} want {want}"
 
     def command(self):
         dut = self.dut
@@ -286,10 +314,12 @@ class Harness:
             if run.kind == rl.DIRECT:
                 got = got[:2]
                 want = want[:2]
-            elif run.kind == rl.SHORT_REPEAT:
+            elif run.kind in (rl.SHORT_REPEAT, rl.PATCHED):
                 got = got[:3]
                 want = want[:3]
             assert got == want, f"slot {slot} cmd {index}: got {got} want {want}"
+            if run.kind == rl.PATCHED:
+                self.check_table(slot, index, run, int(dut.rc_half.value))
             if run.buffered:
                 half = int(dut.rc_half.value)
                 groups = (run.length + 15) // 16
@@ -418,7 +448,8 @@ async def test_errors(dut):
         # overlong varints and patched base
         add_error(lead + [rl.bad_varint_run("base")], rl.HDR_VARINT, len(lead))
         add_error(lead + [rl.bad_varint_run("delta")], rl.HDR_VARINT, len(lead))
-        add_error(lead + [[0x80 | 0x3E, 0x10, 0x20, 0x30] + [0] * 20], rl.HDR_PB_UNBUILT,
+        # patch width 64 with any gap width
+        add_error(lead + [[0x80 | 0x3E, 0x10, 0x1F, 0x01] + [0] * 20], rl.HDR_PB_WIDTH,
                   len(lead))
     await h.run()
     dut._log.info("errors: %d commands in %d cycles", h.commands, h.cycle)
@@ -468,3 +499,160 @@ async def test_throughput(dut):
     per_repeat = (job3.accepts[-2] - job3.accepts[0]) / (len(job3.accepts) - 2)
     dut._log.info("short repeat: %.3f cycles per run", per_repeat)
     assert per_repeat <= 1.1, f"short repeat: {per_repeat:.2f} cycles per run"
+
+
+def patched_case(rng, width, base, count, patch_width, gap_width, indices, base_bytes=None,
+                 entries=None):
+    diffs = [rl.random_field(rng, width) for _ in range(count)]
+    patches = [(index, rl.random_field(rng, patch_width) or 1) for index in sorted(indices)]
+    if entries is None:
+        entries = rl.patch_entries(patches, patch_width, gap_width)
+    data = rl.patched_bytes(width, base, diffs, patch_width, gap_width, entries, base_bytes)
+    return rl.patched_from_bytes(data)
+
+
+def spaced(rng, count, widest, limit):
+    indices = [rng.randint(0, widest)]
+    while len(indices) < count:
+        indices.append(min(indices[-1] + rng.randint(1, widest), limit - count + len(indices)))
+    return indices
+
+
+def patched_cases(rng):
+    runs = []
+    # the document run 2030, 2000, 2020, 1026010, 2040
+    entries = rl.patch_entries([(3, 4000)], 12, 2)
+    spec = rl.patched_bytes(8, 2000, [30, 0, 20, 10, 40], 12, 2, entries)
+    assert spec == [0x8E, 0x04, 0x2B, 0x21, 0x07, 0xD0, 0x1E, 0x00, 0x14, 0x0A, 0x28, 0xFE, 0x80]
+    runs.append(rl.patched_from_bytes(spec))
+    # fillers for gaps above 255, a patch right after a filler, and an empty list
+    runs.append(patched_case(rng, 6, 17, 512, 10, 8, [0, 300, 301, 511]))
+    runs.append(patched_case(rng, 9, -5, 512, 7, 8, [256, 511]))
+    runs.append(rl.patched_from_bytes(rl.patched_bytes(
+        4, 0, [1] * 300, 4, 8, [255 << 4, 0 << 4 | 1, 1 << 4 | 2, 3 << 4 | 7])))
+    runs.append(rl.patched_from_bytes(rl.patched_bytes(
+        4, 0, [2] * 512, 4, 8, [255 << 4, 0 << 4 | 1, 1 << 4 | 2, 255 << 4, 0 << 4 | 7])))
+    runs.append(patched_case(rng, 12, 99, 40, 8, 1, []))
+    # 64-bit entries, wrapped patches and 64-bit data
+    runs.append(patched_case(rng, 8, -(1 << 62), 512, 56, 8, rng.sample(range(512), 20)))
+    runs.append(patched_case(rng, 56, 1 << 50, 100, 16, 3, [0, 3, 7, 9, 10]))
+    runs.append(patched_case(rng, 64, 3, 64, 8, 8, [1, 2, 63]))
+    # 35- to 40-bit, 48- and 56-bit entries with full lists
+    for patch_width, gap_width in ((32, 3), (32, 8), (30, 6), (40, 8), (48, 8), (24, 2)):
+        indices = spaced(rng, 31, (1 << gap_width) - 1, 512)
+        runs.append(patched_case(rng, 5, 1000, 512, patch_width, gap_width, indices))
+    # every base size and both signs
+    for size in range(1, 9):
+        magnitude = rng.getrandbits(8 * size - 1)
+        for base in (magnitude, -magnitude):
+            runs.append(patched_case(rng, 3, base, 20, 2, 2, [1, 4], base_bytes=size))
+    # a patch on every value of a group
+    runs.append(patched_case(rng, 7, 0, 48, 9, 5, list(range(16, 32))))
+    return runs
+
+
+@cocotb.test()
+async def test_patched(dut):
+    """Patched-base runs: document run, fillers, wide and 64-bit entries, chunk straddles."""
+    rng = random.Random(SEED + 5)
+    h = Harness(dut, rng)
+    await h.reset()
+    runs = patched_cases(rng)
+    n = 0
+    for style, beat_max in (("none", 64), ("zlib", 64), ("tiny", 7), ("zlib", 1)):
+        signed = n % 2 == 1
+        picked = runs if style != "tiny" else runs[:12]
+        h.add(make_job(rng, n % 4, signed, picked, style=style, beat_max=beat_max))
+        n += 1
+    for _ in range(8):
+        signed = rng.random() < 0.5
+        mix = [rl.patched(rng, signed) for _ in range(rng.randint(1, 6))]
+        mix += random_runs(rng, signed, rng.randint(0, 10))
+        rng.shuffle(mix)
+        h.add(make_job(rng, n % 4, signed, mix, style=rng.choice(["zlib", "tiny"]),
+                       beat_max=rng.choice([3, 64])))
+        n += 1
+    await h.run(max_cycles=400000)
+    dut._log.info("patched: %d commands in %d cycles", h.commands, h.cycle)
+
+
+def bad_patched(width, count, patch_width, gap_width, entries):
+    return rl.patched_bytes(width, 100, [i % (1 << width) for i in range(count)], patch_width,
+                            gap_width, entries)
+
+
+@cocotb.test()
+async def test_patched_errors(dut):
+    """Patched-base faults and truncations with their offsets, then a clean job in the slot."""
+    rng = random.Random(SEED + 6)
+    h = Harness(dut, rng)
+    await h.reset()
+    n = 0
+
+    def add_error(runs, code, bad, cut=None):
+        nonlocal n
+        job = make_job(rng, n % 4, False, runs, cut=cut, style=rng.choice(["zlib", "tiny"]))
+        start = job.starts[bad]
+        job.error = (code, job.soff_of(start), start)
+        job.expected = [e for e in job.expected if e[0] is not None and e[2] < start]
+        h.add(job)
+        n += 1
+        signed = rng.random() < 0.5
+        h.add(make_job(rng, n % 4, signed, [rl.patched(rng, signed)] + random_runs(rng, signed, 4)))
+        n += 1
+
+    steps16 = [1 << 32 | 5] * 20
+    steps8 = [1 << 40 | 5] * 12
+    cases = [
+        (rl.HDR_PB_WIDTH, [0x80 | 0x3E, 0x10, 0x1F, 0x01] + [0] * 20),
+        (rl.HDR_PB_WIDTH, [0x80 | 0x3E, 0x10, 0xFF, 0xE0] + [0] * 20),
+        (rl.HDR_PB_INDEX, bad_patched(8, 20, 12, 8, [20 << 12 | 5])),
+        (rl.HDR_PB_INDEX, bad_patched(8, 20, 12, 8, [1 << 12 | 5, 0 << 12 | 6])),
+        (rl.HDR_PB_INDEX, bad_patched(8, 20, 12, 8, [0 << 12 | 5, 0 << 12 | 6])),
+        (rl.HDR_PB_INDEX, bad_patched(8, 300, 12, 8, [255 << 12, 100 << 12 | 1])),
+        (rl.HDR_PB_INDEX, bad_patched(8, 40, 32, 3, steps16[:16] + [0 << 32 | 5] + steps16[:3])),
+        (rl.HDR_PB_INDEX, bad_patched(8, 40, 32, 3, steps16[:18] + [0 << 32 | 5] + steps16[:3])),
+        (rl.HDR_PB_INDEX, bad_patched(8, 10, 40, 8, steps8[:9] + [1 << 40 | 1])),
+        (rl.HDR_PB_INDEX, bad_patched(8, 512, 26, 7, [5000 << 26 | 3])),
+        (rl.HDR_PB_INDEX, bad_patched(8, 512, 26, 7, [1279 << 26])),
+        (rl.HDR_PB_FILLER, bad_patched(8, 20, 12, 8, [3 << 12 | 5, 255 << 12])),
+        (rl.HDR_PB_FILLER, bad_patched(8, 20, 12, 8, [255 << 12, 255 << 12])),
+        (rl.HDR_PB_FILLER, bad_patched(8, 512, 32, 8, [1 << 32 | 1] * 20 + [255 << 32])),
+    ]
+    for _ in range(2):
+        lead = random_runs(rng, False, rng.randint(0, 4))
+        for code, bad in cases:
+            add_error(lead + [bad] + random_runs(rng, False, 2), code, len(lead))
+        # truncated base, data and patch list, the list holding good entries only
+        victim = patched_case(rng, 9, -(1 << 40), 200, 20, 8, [3, 90, 199])
+        runs = lead + [victim]
+        total = sum(len(r.data) for r in runs)
+        start = total - len(victim.data)
+        for cut in (start + 3, start + 6, start + 50, total - 2, total - 1):
+            add_error(runs, rl.HDR_TRUNCATED, len(lead), cut=cut)
+    await h.run(max_cycles=400000)
+    dut._log.info("patched errors: %d commands in %d cycles", h.commands, h.cycle)
+
+
+@cocotb.test()
+async def test_patched_throughput(dut):
+    """512-value patched-base runs at the writer's patch density, 40-bit entries."""
+    rng = random.Random(SEED + 7)
+    h = Harness(dut, rng, ready=1.0, valid=1.0, release_max=0)
+    await h.reset()
+    runs = 24
+    job = make_job(rng, 0, False,
+                   [patched_case(rng, 4, 1 << 20, 512, 28, 8, sorted(rng.sample(range(512), 26)))
+                    for _ in range(runs)], style="none", full=True)
+    h.add(job)
+    job2 = make_job(rng, 1, True, [rl.patched(rng, True, count=512, width=24, patch_width=8,
+                                              high=8)
+                                   for _ in range(runs)], style="none", full=True)
+    h.add(job2)
+    await h.run()
+    for name, j in (("40-bit entries", job), ("24-bit data", job2)):
+        per_run = (j.accepts[-2] - j.accepts[1]) / (runs - 2)
+        total = (j.end_cycle - j.start_cycle) / runs
+        dut._log.info("patched %s: %.2f cycles per run, %.2f with job start and end",
+                      name, per_run, total)
+        assert per_run <= 35.0, f"patched {name}: {per_run:.2f} cycles per run"
