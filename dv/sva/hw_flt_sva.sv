@@ -1,13 +1,21 @@
-module hw_flt_sva (
+module hw_flt_sva #(
+    parameter FLT_ENABLE = 1
+) (
     input wire clk,
     input wire rst_n,
     input wire dv_valid,
     input wire dv_ready,
     input wire [1:0] dv_slot,
     input wire [7:0] job_width,
+    input wire [11:0] job_mode,
+    input wire [3:0] job_bmo_en,
     input wire [3:0] job_kill,
     input wire [3:0] flt_busy,
     input wire rd_req_valid,
+    input wire rd_req_ready,
+    input wire [39:0] rd_req_addr,
+    input wire [4:0] rd_req_beats,
+    input wire [1:0] rd_req_slot,
     input wire rd_data_ready,
     input wire ob_valid,
     input wire ob_ready,
@@ -18,6 +26,11 @@ module hw_flt_sva (
     input wire [31:0] ob_values,
     input wire [31:0] ob_rows,
     input wire bb_valid,
+    input wire bb_ready,
+    input wire [511:0] bb_data,
+    input wire [6:0] bb_bytes,
+    input wire [1:0] bb_slot,
+    input wire bb_eoj,
     input wire acc_accept,
     input wire [7:0] acc_after,
     input wire [5:0] acc_offset,
@@ -27,9 +40,50 @@ module hw_flt_sva (
 
   localparam SLOTS = 4;
 
-  // idle clients of this build
-  bitmap_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) !rd_req_valid && rd_data_ready && !bb_valid);
+  // bitmap clients
+  generate
+    if (FLT_ENABLE == 0) begin : g_idle
+      bitmap_idle :
+      assert property (@(posedge clk) disable iff (!rst_n) !rd_req_valid && rd_data_ready && !bb_valid);
+    end
+  endgenerate
+
+  rd_always_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_data_ready);
+
+  rd_req_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rd_req_valid && !rd_req_ready |=>
+      job_kill[$past(
+      rd_req_slot
+  )] || (rd_req_valid && $stable(
+      {rd_req_addr, rd_req_beats, rd_req_slot}
+  )));
+
+  rd_req_shape :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rd_req_valid |-> (rd_req_addr[5:0] == 6'd0) && (rd_req_beats >= 5'd1) && (rd_req_beats <= 5'd16) &&
+      ({1'b0, rd_req_addr[11:6]} + {2'b0, rd_req_beats} <= 7'd64));
+
+  bb_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) bb_valid && !bb_ready |=> job_kill[$past(
+      bb_slot
+  )] || (bb_valid && $stable(
+      {bb_data, bb_bytes, bb_slot, bb_eoj}
+  )));
+
+  bb_shape :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    bb_valid |-> (bb_eoj ? (bb_bytes == 7'd0) : ((bb_bytes >= 7'd1) && (bb_bytes <= 7'd64))));
+
+  bb_enabled :
+  assert property (@(posedge clk) disable iff (!rst_n) bb_valid |-> job_bmo_en[bb_slot]);
+
+  bb_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) bb_valid |-> flt_busy[bb_slot]);
+
+  rd_req_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_req_valid |-> flt_busy[rd_req_slot]);
 
   // output beats, a killed job's beat may be withdrawn
   ob_hold :
@@ -45,7 +99,11 @@ module hw_flt_sva (
     ob_valid |-> (ob_eoj ? (ob_bytes == 7'd0) : ((ob_bytes >= 7'd1) && (ob_bytes <= 7'd64))));
 
   ob_mode_none :
-  assert property (@(posedge clk) disable iff (!rst_n) ob_valid && ob_eoj |-> ob_rows == ob_values);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ob_valid && ob_eoj && (job_mode[ob_slot*3+:3] == 3'd0) |-> ob_rows == ob_values);
+
+  ob_rows_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) ob_valid && ob_eoj |-> ob_rows <= ob_values);
 
   ob_busy :
   assert property (@(posedge clk) disable iff (!rst_n) ob_valid |-> flt_busy[ob_slot]);
@@ -58,6 +116,7 @@ module hw_flt_sva (
 
   // only the last data beat of a job may be partial, and the bytes add up to the rows
   reg [SLOTS-1:0] partial_q;
+  reg [SLOTS-1:0] bb_partial_q;
   reg [39:0] bytes_q[0:SLOTS-1];
   wire [1:0] ob_width = job_width[ob_slot*2+:2];
   wire [39:0] ob_expect = {8'd0, ob_rows} << ob_width;
@@ -77,11 +136,24 @@ module hw_flt_sva (
           bytes_q[s]   <= bytes_q[s] + {33'd0, ob_bytes};
         end
       end
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          bb_partial_q[s] <= 1'b0;
+        end else if (job_kill[s] || (bb_valid && bb_ready && (bb_slot == s) && bb_eoj)) begin
+          bb_partial_q[s] <= 1'b0;
+        end else if (bb_valid && bb_ready && (bb_slot == s)) begin
+          bb_partial_q[s] <= (bb_bytes != 7'd64);
+        end
+      end
     end
   endgenerate
 
   partial_last :
   assert property (@(posedge clk) disable iff (!rst_n) ob_valid && !ob_eoj |-> !partial_q[ob_slot]);
+
+  bb_partial_last :
+  assert property (@(posedge clk) disable iff (!rst_n) bb_valid && !bb_eoj |-> !bb_partial_q[bb_slot]);
 
   bytes_total :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -99,16 +171,24 @@ module hw_flt_sva (
 
 endmodule
 
-bind hw_flt hw_flt_sva u_sva (
+bind hw_flt hw_flt_sva #(
+    .FLT_ENABLE(FLT_ENABLE)
+) u_sva (
     .clk          (clk),
     .rst_n        (rst_n),
     .dv_valid     (dv_valid),
     .dv_ready     (dv_ready),
     .dv_slot      (dv_slot),
     .job_width    (job_width),
+    .job_mode     (job_mode),
+    .job_bmo_en   (job_bmo_en),
     .job_kill     (job_kill),
     .flt_busy     (flt_busy),
     .rd_req_valid (rd_req_valid),
+    .rd_req_ready (rd_req_ready),
+    .rd_req_addr  (rd_req_addr),
+    .rd_req_beats (rd_req_beats),
+    .rd_req_slot  (rd_req_slot),
     .rd_data_ready(rd_data_ready),
     .ob_valid     (ob_valid),
     .ob_ready     (ob_ready),
@@ -119,6 +199,11 @@ bind hw_flt hw_flt_sva u_sva (
     .ob_values    (ob_values),
     .ob_rows      (ob_rows),
     .bb_valid     (bb_valid),
+    .bb_ready     (bb_ready),
+    .bb_data      (bb_data),
+    .bb_bytes     (bb_bytes),
+    .bb_slot      (bb_slot),
+    .bb_eoj       (bb_eoj),
     .acc_accept   (u_pack.acc_accept),
     .acc_after    (u_pack.acc_after),
     .acc_offset   (u_pack.rt_offset_s2),

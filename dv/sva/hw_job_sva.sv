@@ -81,9 +81,14 @@ module hw_job_sva (
     end
   end
 
-  // register bus
+  // register bus; the first edge is skipped because a reset held from time zero has not
+  // been seen by the asynchronous clears in simulation yet
+  reg sva_clocked_q = 1'b0;
+
+  always @(posedge clk) sva_clocked_q <= 1'b1;
+
   lite_ready_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !s_axil_awready && !s_axil_wready &&
+  assert property (@(posedge clk) sva_clocked_q && !rst_n |-> !s_axil_awready && !s_axil_wready &&
                    !s_axil_arready && !s_axil_bvalid && !s_axil_rvalid);
 
   lite_b_hold :

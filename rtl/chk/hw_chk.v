@@ -208,7 +208,7 @@ module hw_chk #(
   wire bt_pop;
   wire [HW_DATA_W-1:0] bt_data;
   wire [CHK_TAG_W-1:0] bt_tag;
-  wire rq_start = (walk_state_q == W_SIZE) && !walk_kill;
+  wire rq_start = (walk_state_q == W_SIZE) && !walk_kill && (|cfg_len_q);
   wire [CHK_TAG_W-1:0] rq_total = end_off_q[CHK_OFF_W-1:HW_BEAT_W] +
       {{(CHK_TAG_W - 1) {1'b0}}, (|end_off_q[HW_BEAT_W-1:0])};
   wire rq_stop = (walk_state_q == W_EOJ) || (walk_state_q == W_ERROR);

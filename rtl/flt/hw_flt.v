@@ -19,6 +19,7 @@ module hw_flt #(
     job_bound_a,
     job_bound_b,
     job_bmi_addr,
+    job_bmo_en,
     job_kill,
     flt_busy,
     rd_req_valid,
@@ -69,6 +70,7 @@ module hw_flt #(
   input wire [HW_SLOTS*HW_VALUE_W-1:0] job_bound_a;
   input wire [HW_SLOTS*HW_VALUE_W-1:0] job_bound_b;
   input wire [HW_SLOTS*HW_ALIGN_ADDR_W-1:0] job_bmi_addr;
+  input wire [HW_SLOTS-1:0] job_bmo_en;
   input wire [HW_SLOTS-1:0] job_kill;
   output wire [HW_SLOTS-1:0] flt_busy;
   output wire rd_req_valid;
@@ -108,44 +110,207 @@ module hw_flt #(
   localparam BEAT_W = BEAT_EOJ_BIT + 1;
   localparam BEAT_DEPTH = 2;
 
-  // the predicate, bitmap-in reader and bitmap-out writer are not built yet
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire filter_unused;
-  assign filter_unused = ^{
-    FLT_ENABLE != 0,
-    job_signed,
-    job_count,
-    job_mode,
-    job_op_a,
-    job_op_b,
-    job_bound_a,
-    job_bound_b,
-    job_bmi_addr,
-    rd_req_ready,
-    rd_data_valid,
-    rd_data,
-    rd_data_last,
-    bb_ready
-  };
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  assign rd_req_valid = 1'b0;
-  assign rd_req_addr = {HW_ADDR_W{1'b0}};
-  assign rd_req_beats = {HW_RD_BEATS_W{1'b0}};
-  assign rd_req_slot = {HW_SLOT_W{1'b0}};
-  assign rd_data_ready = 1'b1;
-  assign bb_valid = 1'b0;
-  assign bb_data = {HW_DATA_W{1'b0}};
-  assign bb_bytes = 7'd0;
-  assign bb_slot = {HW_SLOT_W{1'b0}};
-  assign bb_eoj = 1'b0;
-
-  // value selection, mode none selects every value
+  // packer input
   wire pk_valid;
   wire pk_ready;
+  wire [HW_LANES*HW_VALUE_W-1:0] pk_data;
+  wire [HW_LANE_CNT_W-1:0] pk_count;
+  wire [HW_COUNT_W-1:0] pk_values;
+  wire [HW_SLOT_W-1:0] pk_slot;
+  wire pk_eoj;
+  wire [HW_SLOTS-1:0] filter_busy;
 
-  assign pk_valid = dv_valid && !job_kill[dv_slot];
-  assign dv_ready = pk_ready || job_kill[dv_slot];
+  generate
+    if (FLT_ENABLE != 0) begin : g_filter
+      // predicate and bitmap-in
+      wire bmi_ask;
+      wire [HW_SLOT_W-1:0] bmi_slot;
+      wire [2:0] bmi_word;
+      wire bmi_straddle;
+      wire bmi_ends;
+      wire bmi_hit;
+      wire [2*HW_VALUE_W-1:0] bmi_span;
+      wire bmi_take;
+      wire bmi_done;
+      wire sl_valid;
+      wire sl_ready;
+      wire [HW_LANES*HW_VALUE_W-1:0] sl_data;
+      wire [HW_LANES-1:0] sl_select;
+      wire [HW_LANE_CNT_W-1:0] sl_count;
+      wire [HW_COUNT_W-1:0] sl_row;
+      wire [HW_SLOT_W-1:0] sl_slot;
+      wire sl_eoj;
+      wire sl_bmo;
+      wire [HW_SLOTS-1:0] sel_busy;
+      wire [HW_SLOTS-1:0] bmi_busy;
+
+      hw_flt_sel u_sel (
+          .clk         (clk),
+          .rst_n       (rst_n),
+          .dv_valid    (dv_valid),
+          .dv_ready    (dv_ready),
+          .dv_data     (dv_data),
+          .dv_count    (dv_count),
+          .dv_row      (dv_row),
+          .dv_slot     (dv_slot),
+          .dv_eoj      (dv_eoj),
+          .job_signed  (job_signed),
+          .job_mode    (job_mode),
+          .job_op_a    (job_op_a),
+          .job_op_b    (job_op_b),
+          .job_bound_a (job_bound_a),
+          .job_bound_b (job_bound_b),
+          .job_bmo_en  (job_bmo_en),
+          .job_kill    (job_kill),
+          .bmi_ask     (bmi_ask),
+          .bmi_slot    (bmi_slot),
+          .bmi_word    (bmi_word),
+          .bmi_straddle(bmi_straddle),
+          .bmi_ends    (bmi_ends),
+          .bmi_hit     (bmi_hit),
+          .bmi_span    (bmi_span),
+          .bmi_take    (bmi_take),
+          .bmi_done    (bmi_done),
+          .sl_valid    (sl_valid),
+          .sl_ready    (sl_ready),
+          .sl_data     (sl_data),
+          .sl_select   (sl_select),
+          .sl_count    (sl_count),
+          .sl_row      (sl_row),
+          .sl_slot     (sl_slot),
+          .sl_eoj      (sl_eoj),
+          .sl_bmo      (sl_bmo),
+          .sel_busy    (sel_busy)
+      );
+
+      hw_flt_bmi u_bmi (
+          .clk          (clk),
+          .rst_n        (rst_n),
+          .job_count    (job_count),
+          .job_bmi_addr (job_bmi_addr),
+          .job_kill     (job_kill),
+          .bmi_ask      (bmi_ask),
+          .bmi_slot     (bmi_slot),
+          .bmi_word     (bmi_word),
+          .bmi_straddle (bmi_straddle),
+          .bmi_ends     (bmi_ends),
+          .bmi_hit      (bmi_hit),
+          .bmi_span     (bmi_span),
+          .bmi_take     (bmi_take),
+          .bmi_done     (bmi_done),
+          .rd_req_valid (rd_req_valid),
+          .rd_req_ready (rd_req_ready),
+          .rd_req_addr  (rd_req_addr),
+          .rd_req_beats (rd_req_beats),
+          .rd_req_slot  (rd_req_slot),
+          .rd_data_valid(rd_data_valid),
+          .rd_data_ready(rd_data_ready),
+          .rd_data      (rd_data),
+          .bmi_busy     (bmi_busy)
+      );
+
+      // bursts are counted in beats, so the last-beat flag is not needed
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire last_unused = rd_data_last;
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      // fork to the compactor and, for jobs that write a bitmap, the bitmap-out path
+      wire cp_valid;
+      wire cp_ready;
+      wire bm_valid;
+      wire bm_ready;
+      wire [HW_SLOTS-1:0] compact_busy;
+      wire [HW_SLOTS-1:0] bmo_busy;
+
+      assign cp_valid = sl_valid && (!sl_bmo || bm_ready);
+      assign bm_valid = sl_valid && sl_bmo && cp_ready;
+      assign sl_ready = cp_ready && (!sl_bmo || bm_ready);
+
+      hw_flt_compact u_compact (
+          .clk         (clk),
+          .rst_n       (rst_n),
+          .sl_valid    (cp_valid),
+          .sl_ready    (cp_ready),
+          .sl_data     (sl_data),
+          .sl_select   (sl_select),
+          .sl_row      (sl_row),
+          .sl_slot     (sl_slot),
+          .sl_eoj      (sl_eoj),
+          .job_kill    (job_kill),
+          .pk_valid    (pk_valid),
+          .pk_ready    (pk_ready),
+          .pk_data     (pk_data),
+          .pk_count    (pk_count),
+          .pk_values   (pk_values),
+          .pk_slot     (pk_slot),
+          .pk_eoj      (pk_eoj),
+          .compact_busy(compact_busy)
+      );
+
+      hw_flt_bmo u_bmo (
+          .clk      (clk),
+          .rst_n    (rst_n),
+          .bm_valid (bm_valid),
+          .bm_ready (bm_ready),
+          .bm_select(sl_select),
+          .bm_count (sl_count),
+          .bm_row   (sl_row[8:0]),
+          .bm_slot  (sl_slot),
+          .bm_eoj   (sl_eoj),
+          .job_kill (job_kill),
+          .bb_valid (bb_valid),
+          .bb_ready (bb_ready),
+          .bb_data  (bb_data),
+          .bb_bytes (bb_bytes),
+          .bb_slot  (bb_slot),
+          .bb_eoj   (bb_eoj),
+          .bmo_busy (bmo_busy)
+      );
+
+      assign filter_busy = sel_busy | bmi_busy | compact_busy | bmo_busy;
+    end else begin : g_pack_only
+      // without the filter every value is selected and the bitmap clients stay idle
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire filter_unused;
+      assign filter_unused = ^{
+        job_signed,
+        job_count,
+        job_mode,
+        job_op_a,
+        job_op_b,
+        job_bound_a,
+        job_bound_b,
+        job_bmi_addr,
+        job_bmo_en,
+        rd_req_ready,
+        rd_data_valid,
+        rd_data,
+        rd_data_last,
+        bb_ready
+      };
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      assign rd_req_valid = 1'b0;
+      assign rd_req_addr = {HW_ADDR_W{1'b0}};
+      assign rd_req_beats = {HW_RD_BEATS_W{1'b0}};
+      assign rd_req_slot = {HW_SLOT_W{1'b0}};
+      assign rd_data_ready = 1'b1;
+      assign bb_valid = 1'b0;
+      assign bb_data = {HW_DATA_W{1'b0}};
+      assign bb_bytes = 7'd0;
+      assign bb_slot = {HW_SLOT_W{1'b0}};
+      assign bb_eoj = 1'b0;
+
+      assign pk_valid = dv_valid && !job_kill[dv_slot];
+      assign dv_ready = pk_ready || job_kill[dv_slot];
+      assign pk_data = dv_data;
+      assign pk_count = dv_count;
+      assign pk_values = dv_row;
+      assign pk_slot = dv_slot;
+      assign pk_eoj = dv_eoj;
+      assign filter_busy = {HW_SLOTS{1'b0}};
+    end
+  endgenerate
 
   // packer
   wire bt_valid;
@@ -163,11 +328,11 @@ module hw_flt #(
       .rst_n    (rst_n),
       .pk_valid (pk_valid),
       .pk_ready (pk_ready),
-      .pk_data  (dv_data),
-      .pk_count (dv_count),
-      .pk_slot  (dv_slot),
-      .pk_eoj   (dv_eoj),
-      .pk_values(dv_row),
+      .pk_data  (pk_data),
+      .pk_count (pk_count),
+      .pk_slot  (pk_slot),
+      .pk_eoj   (pk_eoj),
+      .pk_values(pk_values),
       .job_width(job_width),
       .job_kill (job_kill),
       .bt_valid (bt_valid),
@@ -240,7 +405,7 @@ module hw_flt #(
         end
       end
 
-      assign flt_busy[s] = pack_busy[s] || (beat_held_q != {HELD_W{1'b0}});
+      assign flt_busy[s] = filter_busy[s] || pack_busy[s] || (beat_held_q != {HELD_W{1'b0}});
     end
   endgenerate
 

@@ -70,6 +70,7 @@ module hw_job #(
     job_bound_a,
     job_bound_b,
     job_bmi_addr,
+    job_bmo_en,
     job_kill,
     js_valid,
     js_ready,
@@ -210,6 +211,7 @@ module hw_job #(
   output wire [HW_SLOTS*HW_VALUE_W-1:0] job_bound_a;
   output wire [HW_SLOTS*HW_VALUE_W-1:0] job_bound_b;
   output wire [HW_SLOTS*HW_ALIGN_ADDR_W-1:0] job_bmi_addr;
+  output wire [HW_SLOTS-1:0] job_bmo_en;
   output wire [HW_SLOTS-1:0] job_kill;
   output wire js_valid;
   input wire js_ready;
@@ -308,7 +310,6 @@ module hw_job #(
   wire [HW_SLOTS*HW_ALIGN_ADDR_W-1:0] job_out_addr;
   wire [HW_SLOTS*HW_COUNT_W-1:0] job_out_cap;
   wire [HW_SLOTS*HW_ALIGN_ADDR_W-1:0] job_bmo_addr;
-  wire [HW_SLOTS-1:0] job_bmo_en;
 
   // read streamer
   wire [HW_SLOTS-1:0] rd_bmi_open;

@@ -98,7 +98,6 @@ module hw_job_fetch #(
   wire [2:0] desc_op_a;
   wire [2:0] desc_op_b;
   wire desc_predicate;
-  wire mode_unbuilt;
   wire [HW_ADDR_W-1:0] stream_addr;
   wire [HW_ADDR_W-1:0] out_addr;
   wire [HW_ADDR_W-1:0] bmi_addr;
@@ -183,9 +182,6 @@ module hw_job_fetch #(
   assign bmi_addr = {desc_q[DESC_W_ADDR_HI][DESC_HI_BMI_LSB+:8], desc_q[DESC_W_BMI_LO][31:6], 6'd0};
   assign bmo_addr = {desc_q[DESC_W_ADDR_HI][DESC_HI_BMO_LSB+:8], desc_q[DESC_W_BMO_LO][31:6], 6'd0};
 
-  // the filter is not built yet, so every mode other than none is rejected
-  assign mode_unbuilt = (desc_mode != MODE_NONE);
-
   // check stage 1, field checks and window ends
   always @(posedge clk) begin
     if (state_q == FETCH_SUM) begin
@@ -197,8 +193,7 @@ module hw_job_fetch #(
       limit_bad_s1 <= (desc_codec == CODEC_ZLIB) &&
                       ((desc_q[DESC_W_CHUNK_LIMIT] == 32'd0) ||
                        (|desc_q[DESC_W_CHUNK_LIMIT][31:HW_CHUNK_LEN_W]));
-      mode_bad_s1 <= (desc_mode > MODE_PRED_BITMAP) || ((FLT_ENABLE == 0) && (desc_mode != MODE_NONE)) ||
-                     mode_unbuilt;
+      mode_bad_s1 <= (desc_mode > MODE_PRED_BITMAP) || ((FLT_ENABLE == 0) && (desc_mode != MODE_NONE));
       operator_bad_s1 <= desc_predicate && ((desc_op_a > OP_NE) || (desc_op_b > OP_NE));
       bmi_read_s1 <= (desc_mode == MODE_BITMAP) || (desc_mode == MODE_PRED_BITMAP);
       bmo_write_s1 <= (desc_mode == MODE_PRED_BITMAP) ||

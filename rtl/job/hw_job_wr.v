@@ -487,9 +487,21 @@ module hw_job_wr (
   end
 
   assign wr_err_valid = wr_err_valid_q;
-  assign wr_err_slot = wr_err_slot_q;
-  assign wr_err_code = wr_err_code_q;
+  assign wr_err_slot  = wr_err_slot_q;
+  assign wr_err_code  = wr_err_code_q;
 
-  assign wr_busy = wr_out_busy | wr_bmp_busy | wr_mux_busy | wr_ob_done_q | wr_bb_done_q;
+  // a write error on its way to the job table keeps the slot busy, so a draining job cannot
+  // be latched done in the cycles between its last B response and the error report
+  reg [HW_SLOTS-1:0] wr_err_busy;
+
+  always @(*) begin
+    for (i = 0; i < HW_SLOTS; i = i + 1) begin
+      wr_err_busy[i] = (wr_berr_valid && (wr_berr_slot == i[HW_SLOT_W-1:0])) ||
+          (wr_err_valid_q && (wr_err_slot_q == i[HW_SLOT_W-1:0]));
+    end
+  end
+
+  assign wr_busy = wr_out_busy | wr_bmp_busy | wr_mux_busy | wr_ob_done_q | wr_bb_done_q |
+      wr_err_busy;
 
 endmodule

@@ -1,0 +1,305 @@
+module hw_flt_compact (
+    clk,
+    rst_n,
+    sl_valid,
+    sl_ready,
+    sl_data,
+    sl_select,
+    sl_row,
+    sl_slot,
+    sl_eoj,
+    job_kill,
+    pk_valid,
+    pk_ready,
+    pk_data,
+    pk_count,
+    pk_values,
+    pk_slot,
+    pk_eoj,
+    compact_busy
+);
+
+  // shared definitions, most of them unused in this unit
+  /* verilator lint_off UNUSEDPARAM */
+  `include "hw_orc_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam LANES_W = HW_LANES * HW_VALUE_W;
+  localparam LANE_W = 4;
+  localparam SHIFTS_W = HW_LANES * LANE_W;
+
+  input wire clk;
+  input wire rst_n;
+  input wire sl_valid;
+  output wire sl_ready;
+  input wire [LANES_W-1:0] sl_data;
+  input wire [HW_LANES-1:0] sl_select;
+  input wire [HW_COUNT_W-1:0] sl_row;
+  input wire [HW_SLOT_W-1:0] sl_slot;
+  input wire sl_eoj;
+  input wire [HW_SLOTS-1:0] job_kill;
+  output wire pk_valid;
+  input wire pk_ready;
+  output wire [LANES_W-1:0] pk_data;
+  output wire [HW_LANE_CNT_W-1:0] pk_count;
+  output wire [HW_COUNT_W-1:0] pk_values;
+  output wire [HW_SLOT_W-1:0] pk_slot;
+  output wire pk_eoj;
+  output wire [HW_SLOTS-1:0] compact_busy;
+
+  genvar i;
+  genvar s;
+
+  // unselected lanes ahead of each lane, as a parallel prefix count
+  wire [LANE_W:0] gap_l0[0:HW_LANES-1];
+  wire [LANE_W:0] gap_l1[0:HW_LANES-1];
+  wire [LANE_W:0] gap_l2[0:HW_LANES-1];
+  wire [LANE_W:0] gap_l3[0:HW_LANES-1];
+  wire [LANE_W:0] gap_l4[0:HW_LANES-1];
+  wire [SHIFTS_W-1:0] gap_before;
+  wire [HW_LANE_CNT_W-1:0] selected;
+
+  generate
+    for (i = 0; i < HW_LANES; i = i + 1) begin : g_prefix
+      assign gap_l0[i] = {{LANE_W{1'b0}}, !sl_select[i]};
+      if (i >= 1) begin : g_l1
+        assign gap_l1[i] = gap_l0[i] + gap_l0[i-1];
+      end else begin : g_l1_pass
+        assign gap_l1[i] = gap_l0[i];
+      end
+      if (i >= 2) begin : g_l2
+        assign gap_l2[i] = gap_l1[i] + gap_l1[i-2];
+      end else begin : g_l2_pass
+        assign gap_l2[i] = gap_l1[i];
+      end
+      if (i >= 4) begin : g_l3
+        assign gap_l3[i] = gap_l2[i] + gap_l2[i-4];
+      end else begin : g_l3_pass
+        assign gap_l3[i] = gap_l2[i];
+      end
+      if (i >= 8) begin : g_l4
+        assign gap_l4[i] = gap_l3[i] + gap_l3[i-8];
+      end else begin : g_l4_pass
+        assign gap_l4[i] = gap_l3[i];
+      end
+      if (i >= 1) begin : g_shift
+        assign gap_before[i*LANE_W+:LANE_W] = gap_l4[i-1][LANE_W-1:0];
+      end else begin : g_shift_first
+        assign gap_before[i*LANE_W+:LANE_W] = {LANE_W{1'b0}};
+      end
+    end
+  endgenerate
+
+  assign selected = HW_LANES[HW_LANE_CNT_W-1:0] - gap_l4[HW_LANES-1];
+
+  // stage 1, shift amounts
+  reg sh_valid_s1;
+  reg [HW_SLOT_W-1:0] sh_slot_s1;
+  reg sh_eoj_s1;
+  reg [LANES_W-1:0] sh_data_s1;
+  reg [HW_LANES-1:0] sh_live_s1;
+  reg [SHIFTS_W-1:0] sh_gap_s1;
+  reg [HW_LANE_CNT_W-1:0] sh_count_s1;
+  reg [HW_COUNT_W-1:0] sh_row_s1;
+
+  wire sh_kill;
+  wire sh_fire;
+  wire sh_load;
+  wire lo_ready;
+
+  assign sh_kill  = job_kill[sh_slot_s1];
+  assign sh_fire  = sh_valid_s1 && (sh_kill || lo_ready);
+  assign sl_ready = !sh_valid_s1 || sh_fire;
+  assign sh_load  = sl_valid && sl_ready;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sh_valid_s1 <= 1'b0;
+      sh_slot_s1  <= {HW_SLOT_W{1'b0}};
+      sh_eoj_s1   <= 1'b0;
+    end else if (sh_load) begin
+      sh_valid_s1 <= 1'b1;
+      sh_slot_s1  <= sl_slot;
+      sh_eoj_s1   <= sl_eoj;
+    end else if (sh_fire) begin
+      sh_valid_s1 <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (sh_load) begin
+      sh_data_s1  <= sl_data;
+      sh_live_s1  <= sl_select;
+      sh_gap_s1   <= gap_before;
+      sh_count_s1 <= selected;
+      sh_row_s1   <= sl_row;
+    end
+  end
+
+  // Lanes move down by the bits of their shift amount, lowest bit first. Taken in this
+  // order two selected lanes never land on one position, so each level is a 2:1 mux.
+  wire [ LANES_W-1:0] lo_data_l1;
+  wire [HW_LANES-1:0] lo_live_l1;
+  wire [SHIFTS_W-1:0] lo_gap_l1;
+  wire [ LANES_W-1:0] lo_data_l2;
+  wire [HW_LANES-1:0] lo_live_l2;
+  wire [SHIFTS_W-1:0] lo_gap_l2;
+
+  hw_flt_compact_level #(
+      .DISTANCE(1),
+      .BIT     (0)
+  ) u_level_1 (
+      .level_data_in (sh_data_s1),
+      .level_live_in (sh_live_s1),
+      .level_gap_in  (sh_gap_s1),
+      .level_data_out(lo_data_l1),
+      .level_live_out(lo_live_l1),
+      .level_gap_out (lo_gap_l1)
+  );
+
+  hw_flt_compact_level #(
+      .DISTANCE(2),
+      .BIT     (1)
+  ) u_level_2 (
+      .level_data_in (lo_data_l1),
+      .level_live_in (lo_live_l1),
+      .level_gap_in  (lo_gap_l1),
+      .level_data_out(lo_data_l2),
+      .level_live_out(lo_live_l2),
+      .level_gap_out (lo_gap_l2)
+  );
+
+  // stage 2, after the moves by one and two lanes
+  reg lo_valid_s2;
+  reg [HW_SLOT_W-1:0] lo_slot_s2;
+  reg lo_eoj_s2;
+  reg [LANES_W-1:0] lo_data_s2;
+  reg [HW_LANES-1:0] lo_live_s2;
+  reg [SHIFTS_W-1:0] lo_gap_s2;
+  reg [HW_LANE_CNT_W-1:0] lo_count_s2;
+  reg [HW_COUNT_W-1:0] lo_row_s2;
+
+  wire lo_kill;
+  wire lo_fire;
+  wire lo_load;
+  wire hi_ready;
+
+  assign lo_kill  = job_kill[lo_slot_s2];
+  assign lo_fire  = lo_valid_s2 && (lo_kill || hi_ready);
+  assign lo_ready = !lo_valid_s2 || lo_fire;
+  assign lo_load  = sh_fire && !sh_kill;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lo_valid_s2 <= 1'b0;
+      lo_slot_s2  <= {HW_SLOT_W{1'b0}};
+      lo_eoj_s2   <= 1'b0;
+    end else if (lo_load) begin
+      lo_valid_s2 <= 1'b1;
+      lo_slot_s2  <= sh_slot_s1;
+      lo_eoj_s2   <= sh_eoj_s1;
+    end else if (lo_fire) begin
+      lo_valid_s2 <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (lo_load) begin
+      lo_data_s2  <= lo_data_l2;
+      lo_live_s2  <= lo_live_l2;
+      lo_gap_s2   <= lo_gap_l2;
+      lo_count_s2 <= sh_count_s1;
+      lo_row_s2   <= sh_row_s1;
+    end
+  end
+
+  wire [ LANES_W-1:0] hi_data_l3;
+  wire [HW_LANES-1:0] hi_live_l3;
+  wire [SHIFTS_W-1:0] hi_gap_l3;
+  wire [ LANES_W-1:0] hi_data_l4;
+  wire [HW_LANES-1:0] hi_live_l4;
+  wire [SHIFTS_W-1:0] hi_gap_l4;
+
+  hw_flt_compact_level #(
+      .DISTANCE(4),
+      .BIT     (2)
+  ) u_level_3 (
+      .level_data_in (lo_data_s2),
+      .level_live_in (lo_live_s2),
+      .level_gap_in  (lo_gap_s2),
+      .level_data_out(hi_data_l3),
+      .level_live_out(hi_live_l3),
+      .level_gap_out (hi_gap_l3)
+  );
+
+  hw_flt_compact_level #(
+      .DISTANCE(8),
+      .BIT     (3)
+  ) u_level_4 (
+      .level_data_in (hi_data_l3),
+      .level_live_in (hi_live_l3),
+      .level_gap_in  (hi_gap_l3),
+      .level_data_out(hi_data_l4),
+      .level_live_out(hi_live_l4),
+      .level_gap_out (hi_gap_l4)
+  );
+
+  // moves are complete, so the lane flags and shift amounts are spent
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire level_unused = ^{hi_live_l4, hi_gap_l4};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // stage 3, compacted token
+  reg hi_valid_s3;
+  reg [HW_SLOT_W-1:0] hi_slot_s3;
+  reg hi_eoj_s3;
+  reg [LANES_W-1:0] hi_data_s3;
+  reg [HW_LANE_CNT_W-1:0] hi_count_s3;
+  reg [HW_COUNT_W-1:0] hi_row_s3;
+
+  wire hi_kill;
+  wire hi_fire;
+  wire hi_load;
+
+  assign hi_kill  = job_kill[hi_slot_s3];
+  assign hi_fire  = hi_valid_s3 && (hi_kill || pk_ready);
+  assign hi_ready = !hi_valid_s3 || hi_fire;
+  assign hi_load  = lo_fire && !lo_kill;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hi_valid_s3 <= 1'b0;
+      hi_slot_s3  <= {HW_SLOT_W{1'b0}};
+      hi_eoj_s3   <= 1'b0;
+    end else if (hi_load) begin
+      hi_valid_s3 <= 1'b1;
+      hi_slot_s3  <= lo_slot_s2;
+      hi_eoj_s3   <= lo_eoj_s2;
+    end else if (hi_fire) begin
+      hi_valid_s3 <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (hi_load) begin
+      hi_data_s3  <= hi_data_l4;
+      hi_count_s3 <= lo_count_s2;
+      hi_row_s3   <= lo_row_s2;
+    end
+  end
+
+  assign pk_valid  = hi_valid_s3 && !hi_kill;
+  assign pk_data   = hi_data_s3;
+  assign pk_count  = hi_count_s3;
+  assign pk_values = hi_row_s3;
+  assign pk_slot   = hi_slot_s3;
+  assign pk_eoj    = hi_eoj_s3;
+
+  generate
+    for (s = 0; s < HW_SLOTS; s = s + 1) begin : g_busy
+      assign compact_busy[s] = (sh_valid_s1 && (sh_slot_s1 == s)) ||
+          (lo_valid_s2 && (lo_slot_s2 == s)) || (hi_valid_s3 && (hi_slot_s3 == s));
+    end
+  endgenerate
+
+endmodule
