@@ -27,14 +27,14 @@ OPERATORS = [
 ]
 
 CONTROL = re.compile(r"\bif \(|\bcase\b|valid|ready|state|busy|kill|err|last|eoj|full|empty|_cnt|count")
-SKIP = re.compile(r"^\s*(//|input|output|wire|reg|localparam|parameter|module|`include|\.\w+\s*\()")
+SKIP = re.compile(r"^\s*(//|input|output|wire|reg|localparam|parameter|module|`include|\.\w+\s*\(|for \()|\(!rst_n\)")
 
 
 def candidates(unit):
     lines = []
     for path in sorted((ROOT / "rtl" / unit).glob("*.v")):
         for number, text in enumerate(path.read_text().splitlines(), 1):
-            if SKIP.match(text) or "<=" not in text and "=" not in text and "if (" not in text:
+            if SKIP.search(text) or "<=" not in text and "=" not in text and "if (" not in text:
                 continue
             if any(old in text for old, _ in OPERATORS):
                 kind = "control" if CONTROL.search(text) else "data"
