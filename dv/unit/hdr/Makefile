@@ -1,24 +1,67 @@
-BUILD_DIR ?= /work/build/hdr
-REPO := $(abspath ../../..)
+UNIT_DIR := $(patsubst %/,%,$(dir $(abspath $(lastword $(MAKEFILE_LIST)))))
+BUILD_DIR ?= $(abspath $(UNIT_DIR)/../../../../build/hdr)
+RTL_DIR ?= $(abspath $(UNIT_DIR)/../../../rtl)
+SVA_DIR ?= $(abspath $(UNIT_DIR)/../../sva)
+PYTHON ?= python3
+
+SIM_DIR = $(BUILD_DIR)/sim
+RESULTS = $(BUILD_DIR)/results.xml
+
+ifeq ($(HDR_SIM),1)
 
 SIM = verilator
 TOPLEVEL_LANG = verilog
 COCOTB_TOPLEVEL = hw_hdr
 COCOTB_TEST_MODULES = test_hdr
-SIM_BUILD = $(BUILD_DIR)/sim_build
-COCOTB_RESULTS_FILE = $(BUILD_DIR)/results.xml
-
-VERILOG_SOURCES = $(addprefix $(REPO)/rtl/lib/,$(shell cat $(REPO)/rtl/lib/hw_lib.f)) \
-	$(addprefix $(REPO)/rtl/hdr/,$(shell cat $(REPO)/rtl/hdr/hw_hdr.f)) \
-	$(REPO)/dv/sva/hw_hdr_sva.sv
-COMPILE_ARGS += -I$(REPO)/rtl/include --assert -Wno-fatal -Wno-lint -Wno-style
-
-# run serially so that a stale results file can never pass for a new run
-.PHONY: test
-test:
-	mkdir -p $(BUILD_DIR)
-	rm -f $(COCOTB_RESULTS_FILE)
-	$(MAKE) -j1 BUILD_ARGS=-j$(shell nproc) $(COCOTB_RESULTS_FILE)
-	test -f $(COCOTB_RESULTS_FILE)
+SIM_BUILD = $(SIM_DIR)
+VERILOG_SOURCES = $(wildcard $(RTL_DIR)/lib/*.v) $(addprefix $(RTL_DIR)/hdr/,$(shell cat $(RTL_DIR)/hdr/hw_hdr.f))
+VERILOG_SOURCES += $(SVA_DIR)/hw_hdr_sva.sv
+CUSTOM_COMPILE_DEPS = $(shell find $(RTL_DIR)/hdr $(RTL_DIR)/lib $(RTL_DIR)/include -type f) $(SVA_DIR)/hw_hdr_sva.sv
+COMPILE_ARGS += -I$(RTL_DIR)/include
+# lint runs separately with -Wall, so warnings must not stop a simulation build
+COMPILE_ARGS += --assert --x-initial unique --x-assign unique -Wno-fatal
+BUILD_ARGS += OPT_FAST=-O2 OPT_SLOW=-O1
+export PYTHONPATH := $(UNIT_DIR):$(PYTHONPATH)
+export PYTHONDONTWRITEBYTECODE = 1
 
 include $(shell cocotb-config --makefiles)/Makefile.sim
+
+sim-build: $(SIM_BUILD)/Vtop
+
+else
+
+SUB = $(MAKE) --no-print-directory -f $(UNIT_DIR)/Makefile HDR_SIM=1 BUILD_DIR=$(BUILD_DIR) RTL_DIR=$(RTL_DIR) SVA_DIR=$(SVA_DIR)
+
+# a results file with no test case, or any failure or error, fails the target
+check_results = $(PYTHON) -c 'import sys, xml.etree.ElementTree as T; \
+cases = list(T.parse(sys.argv[1]).getroot().iter("testcase")); \
+bad = [c.get("name") for c in cases if c.find("failure") is not None or c.find("error") is not None or c.find("skipped") is not None]; \
+[print("failed: " + n) for n in bad]; \
+print("%d passed, %d failed" % (len(cases) - len(bad), len(bad))); \
+sys.exit(1 if bad or not cases else 0)'
+
+.PHONY: test build mutant-build mutant-run clean
+
+build:
+	@mkdir -p $(BUILD_DIR)
+	@$(SUB) sim-build
+
+test: build
+	@rm -f $(RESULTS)
+	@cd $(BUILD_DIR) && $(SUB) COCOTB_RESULTS_FILE=$(RESULTS) > $(BUILD_DIR)/test.log 2>&1 || true
+	@grep -E '^\s*[0-9.]+ns (INFO|WARNING|ERROR).*(PASS|FAIL|RATE|COVER)' $(BUILD_DIR)/test.log || true
+	@test -f $(RESULTS) || { echo "no results file, see $(BUILD_DIR)/test.log"; exit 1; }
+	@$(check_results) $(RESULTS)
+
+mutant-build: build
+
+mutant-run:
+	@rm -f $(RESULTS)
+	@cd $(BUILD_DIR) && $(SUB) COCOTB_RESULTS_FILE=$(RESULTS) COCOTB_TEST_FILTER="$(MUTANT_TEST)$$" > $(BUILD_DIR)/mutant.log 2>&1 || true
+	@test -f $(RESULTS) || { echo "no results file, see $(BUILD_DIR)/mutant.log"; exit 1; }
+	@$(check_results) $(RESULTS)
+
+clean:
+	rm -rf $(BUILD_DIR)
+
+endif

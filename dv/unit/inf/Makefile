@@ -23,6 +23,7 @@ VERILOG_SOURCES = $(wildcard $(RTL_DIR)/lib/*.v) $(wildcard $(RTL_DIR)/inf/*.v)
 VERILOG_SOURCES += $(wildcard $(SVA_DIR)/hw_inf_sva.sv)
 CUSTOM_COMPILE_DEPS = $(shell find $(RTL_DIR)/inf $(RTL_DIR)/lib $(RTL_DIR)/include -type f)
 COMPILE_ARGS += -I$(RTL_DIR)/include -I$(RTL_DIR)/inf
+# lint runs separately with -Wall, so warnings must not stop a simulation build
 COMPILE_ARGS += --assert --x-initial unique --x-assign unique -Wno-fatal -Wno-lint -Wno-style
 BUILD_ARGS += OPT_FAST=-O2 OPT_SLOW=-O1 -j$(shell nproc)
 SIM_ARGS += +verilator+rand+reset+2 +verilator+seed+$(SEED)

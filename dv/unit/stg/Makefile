@@ -18,6 +18,7 @@ VERILOG_SOURCES = $(wildcard $(RTL_DIR)/lib/*.v) $(addprefix $(RTL_DIR)/stg/,$(s
 VERILOG_SOURCES += $(SVA_DIR)/hw_stg_sva.sv
 CUSTOM_COMPILE_DEPS = $(shell find $(RTL_DIR)/stg $(RTL_DIR)/lib $(RTL_DIR)/include -type f) $(SVA_DIR)/hw_stg_sva.sv
 COMPILE_ARGS += -I$(RTL_DIR)/include
+# lint runs separately with -Wall, so warnings must not stop a simulation build
 COMPILE_ARGS += --assert --x-initial unique --x-assign unique -Wno-fatal
 BUILD_ARGS += OPT_FAST=-O2 OPT_SLOW=-O1
 export PYTHONPATH := $(UNIT_DIR):$(PYTHONPATH)
