@@ -1,0 +1,118 @@
+TB_DIR := $(patsubst %/,%,$(dir $(abspath $(lastword $(MAKEFILE_LIST)))))
+BUILD_DIR ?= $(CURDIR)/../../build/tb
+RTL_DIR ?= $(TB_DIR)/../../rtl
+SVA_DIR ?= $(TB_DIR)/../sva
+MODEL_DIR ?= $(TB_DIR)/../model
+PYTHON ?= python3
+JOBS ?= $(shell nproc)
+override BUILD_DIR := $(abspath $(BUILD_DIR))
+override RTL_DIR := $(abspath $(RTL_DIR))
+override SVA_DIR := $(abspath $(SVA_DIR))
+INF_ENABLE ?= 0
+FLT_ENABLE ?= 1
+
+TEST_MODULES ?= test_build test_regs test_stream test_values test_patched test_filter test_output test_jobs \
+  test_abort test_random
+RATE_MODULE = test_rate
+
+# module.test for every cocotb test found in the modules
+list_tests = $(foreach m,$(1),$(addprefix $(m).,$(shell sed -n 's/^async def \(test_[a-z0-9_]*\).*/\1/p' $(TB_DIR)/$(m).py)))
+
+# per-build settings: main build and the build without the filter
+VARIANT ?= main
+ifeq ($(VARIANT),noflt)
+  VARIANT_FLT = 0
+else
+  VARIANT_FLT = $(FLT_ENABLE)
+endif
+SIM_DIR = $(BUILD_DIR)/sim_$(VARIANT)
+
+ifeq ($(ORC_SIM),1)
+
+# cocotb half, entered once per build and once per test
+SIM = verilator
+TOPLEVEL_LANG = verilog
+COCOTB_TOPLEVEL = hw_orc
+SIM_BUILD = $(SIM_DIR)
+# test runs use the simulator as built and never start a rebuild of their own
+ifeq ($(ORC_RUN),1)
+  VERILOG_SOURCES =
+else
+  VERILOG_SOURCES = $(wildcard $(SVA_DIR)/*.sv)
+  CUSTOM_COMPILE_DEPS = $(shell find $(RTL_DIR) -name '*.v' -o -name '*.vh' -o -name '*.f')
+endif
+COMPILE_ARGS += -F $(RTL_DIR)/hw_orc.f
+COMPILE_ARGS += -GINF_ENABLE=$(INF_ENABLE) -GFLT_ENABLE=$(VARIANT_FLT)
+COMPILE_ARGS += --assert --x-initial unique --x-assign unique
+COMPILE_ARGS += $(TB_DIR)/checkers.vlt
+BUILD_ARGS += OPT_FAST=-O2 OPT_SLOW=-O1
+export ORC_INF_ENABLE = $(INF_ENABLE)
+export ORC_FLT_ENABLE = $(VARIANT_FLT)
+export PYTHONPATH := $(TB_DIR):$(MODEL_DIR):$(PYTHONPATH)
+export PYTHONDONTWRITEBYTECODE = 1
+
+include $(shell cocotb-config --makefiles)/Makefile.sim
+
+sim-build: $(SIM_BUILD)/Vtop
+
+else
+
+MAIN_TESTS := $(call list_tests,$(TEST_MODULES))
+NOFLT_TESTS := $(call list_tests,test_build)
+RATE_TESTS := $(call list_tests,$(RATE_MODULE))
+SUB = $(MAKE) --no-print-directory -f $(TB_DIR)/Makefile ORC_SIM=1 BUILD_DIR=$(BUILD_DIR) RTL_DIR=$(RTL_DIR)
+
+.PHONY: test rate build build-main build-noflt mutant-build mutant-run clean
+
+test: build
+	@rm -rf $(BUILD_DIR)/results && mkdir -p $(BUILD_DIR)/results
+	@$(MAKE) --no-print-directory -k -j$(JOBS) $(addprefix run-main+,$(MAIN_TESTS)) $(addprefix run-noflt+,$(NOFLT_TESTS)) || true
+	@$(PYTHON) $(TB_DIR)/summary.py $(BUILD_DIR)/results $(addprefix main.,$(MAIN_TESTS)) $(addprefix noflt.,$(NOFLT_TESTS))
+
+rate:
+	@$(MAKE) --no-print-directory -j$(JOBS) build-main
+	@rm -rf $(BUILD_DIR)/results && mkdir -p $(BUILD_DIR)/results
+	@$(MAKE) --no-print-directory -k -j$(JOBS) $(addprefix run-main+,$(RATE_TESTS)) || true
+	@cat $(addprefix $(BUILD_DIR)/results/main.,$(addsuffix .log,$(RATE_TESTS))) | grep -h '^RATE' || true
+	@$(PYTHON) $(TB_DIR)/summary.py $(BUILD_DIR)/results $(addprefix main.,$(RATE_TESTS))
+
+build:
+	@$(MAKE) --no-print-directory -j$(JOBS) build-main build-noflt
+
+build-main:
+	@$(SUB) VARIANT=main sim-build
+
+build-noflt:
+	@$(SUB) VARIANT=noflt sim-build
+
+# one simulation per test, seeded from its name
+run-%:
+	@variant=$(firstword $(subst +, ,$*)); name=$(lastword $(subst +, ,$*)); \
+	module=$${name%%.*}; test=$${name#*.}; \
+	seed=$$(( $$(printf '%s' "$$name" | cksum | cut -d' ' -f1) % 1000000 + 1 )); \
+	mkdir -p $(BUILD_DIR)/run/$$variant.$$name; \
+	cd $(BUILD_DIR)/run/$$variant.$$name && \
+	$(SUB) ORC_RUN=1 VARIANT=$$variant COCOTB_TEST_MODULES=$$module COCOTB_TEST_FILTER='^'"$$module.$$test"'$$$$'  \
+	  COCOTB_RESULTS_FILE=$(BUILD_DIR)/results/$$variant.$$name.xml COCOTB_RANDOM_SEED=$$seed \
+	  SIM_ARGS="+verilator+seed+$$seed +verilator+rand+reset+2" \
+	  $(BUILD_DIR)/results/$$variant.$$name.xml > $(BUILD_DIR)/results/$$variant.$$name.log 2>&1; \
+	status=$$?; \
+	if [ $$status -eq 0 ]; then echo "PASS $$variant $$name"; else echo "FAIL $$variant $$name (log $(BUILD_DIR)/results/$$variant.$$name.log)"; fi; \
+	exit $$status
+
+# planted-fault runs: MUTANT_TEST names a test as module.test or test
+mutant-build:
+	@$(MAKE) --no-print-directory -j$(JOBS) build-main
+
+mutant-run:
+	@name="$(MUTANT_TEST)"; \
+	case "$$name" in *.*) ;; *) module=$$(grep -l "^async def $$name(" $(TB_DIR)/test_*.py | head -1); \
+	  name="$$(basename $$module .py).$$name";; esac; \
+	rm -f $(BUILD_DIR)/results/main.$$name.xml; mkdir -p $(BUILD_DIR)/results; \
+	$(MAKE) --no-print-directory run-main+$$name; \
+	$(PYTHON) $(TB_DIR)/summary.py $(BUILD_DIR)/results main.$$name
+
+clean:
+	rm -rf $(BUILD_DIR)
+
+endif

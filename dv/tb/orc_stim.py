@@ -1,0 +1,145 @@
+import os
+import sys
+
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "model"))
+
+from orcmodel import chunks, rlev2
+
+RUN_MAX = 512
+
+
+def bounds(width, signed):
+    if signed:
+        return -(1 << (width - 1)), (1 << (width - 1)) - 1
+    return 0, (1 << width) - 1
+
+
+def random_value(rng, width, signed, bits=None):
+    low, high = bounds(width, signed)
+    if bits is None:
+        bits = rng.choice((1, 3, 7, 8, 12, 16, 20, 31, 32, 40, 56, 63, 64))
+    bits = min(bits, width)
+    value = rng.getrandbits(bits)
+    if signed:
+        value -= 1 << (bits - 1) if bits > 0 else 0
+    return max(low, min(high, value))
+
+
+def direct_stream(rng, count, width, signed=False, bits=None):
+    encoder = rlev2.Encoder(signed)
+    low, high = bounds(width, signed)
+    for start in range(0, count, RUN_MAX):
+        size = min(RUN_MAX, count - start)
+        if bits is None:
+            values = [rng.randint(low, high) for _ in range(size)]
+        else:
+            values = [random_value(rng, width, signed, bits) for _ in range(size)]
+        encoder.direct(values)
+    return bytes(encoder.data), list(encoder.values)
+
+
+def delta_stream(rng, count, width, signed=False):
+    encoder = rlev2.Encoder(signed)
+    low, high = bounds(width, signed)
+    for start in range(0, count, RUN_MAX):
+        size = min(RUN_MAX, count - start)
+        step_bits = rng.randint(1, max(1, width - 12))
+        values = [rng.randint(low // 2, high // 2)]
+        rising = rng.random() < 0.5
+        for _ in range(size - 1):
+            step = rng.getrandbits(step_bits)
+            nxt = values[-1] + step if rising else values[-1] - step
+            values.append(max(low, min(high, nxt)))
+        encoder.delta(values)
+    return bytes(encoder.data), list(encoder.values)
+
+
+def repeat_stream(rng, runs, width, signed=False, counts=(3, 10)):
+    encoder = rlev2.Encoder(signed)
+    for _ in range(runs):
+        encoder.short_repeat(random_value(rng, width, signed), rng.randint(*counts))
+    return bytes(encoder.data), list(encoder.values)
+
+
+def shaped_values(rng, count, width, signed):
+    # runs of repeats, steps and noise, so that the writer's cutter picks every run type
+    low, high = bounds(width, signed)
+    values = []
+    while len(values) < count:
+        shape = rng.randrange(5)
+        length = rng.choice((1, 2, 3, 5, 10, 11, 40, 200, 600))
+        if shape == 0:
+            values += [random_value(rng, width, signed)] * length
+        elif shape == 1:
+            start = random_value(rng, width, signed)
+            step = rng.choice((-3, -1, 1, 2, 1000))
+            values += [max(low, min(high, start + step * i)) for i in range(length)]
+        elif shape == 2:
+            bits = rng.randint(1, width)
+            values += [random_value(rng, width, signed, bits) for _ in range(length)]
+        elif shape == 3:
+            base = random_value(rng, width, signed, width // 2)
+            values += [max(low, min(high, base + rng.getrandbits(max(1, width // 4)))) for _ in range(length)]
+        else:
+            values += [random_value(rng, width, signed, 4) for _ in range(length)]
+    return values[:count]
+
+
+class UnpatchedEncoder(rlev2.Encoder):
+    # for a decoder without patched base the writer's patched-base runs go out as direct
+    def _patched_base(self, values, *unused):
+        return self.direct(values)
+
+
+def auto_stream(rng, count, width, signed=False, patched=True):
+    encoder = rlev2.Encoder(signed) if patched else UnpatchedEncoder(signed)
+    if count:
+        encoder.auto(shaped_values(rng, count, width, signed))
+    return bytes(encoder.data), list(encoder.values)
+
+
+def mixed_stream(rng, count, width, signed=False):
+    encoder = rlev2.Encoder(signed)
+    low, high = bounds(width, signed)
+    while len(encoder.values) < count:
+        left = count - len(encoder.values)
+        kind = rng.randrange(3)
+        if kind == 0 and left >= 3:
+            encoder.short_repeat(random_value(rng, width, signed), rng.randint(3, min(10, left)))
+        elif kind == 1:
+            size = rng.randint(1, min(RUN_MAX, left))
+            encoder.direct([random_value(rng, width, signed) for _ in range(size)])
+        else:
+            size = rng.randint(1, min(RUN_MAX, left))
+            start = random_value(rng, width, signed)
+            if rng.random() < 0.3:
+                step = rng.randint(-5, 5)
+                values = [start + step * i for i in range(size)]
+            else:
+                values = [start]
+                for _ in range(size - 1):
+                    values.append(values[-1] + rng.randint(-(1 << (width // 2)), 1 << (width // 2)))
+            encoder.delta([max(low, min(high, value)) for value in values])
+    return bytes(encoder.data), list(encoder.values)
+
+
+def stored_chunks(rng, data, largest=4096, empty_chance=0.05):
+    sizes = []
+    left = len(data)
+    while left > 0:
+        if rng.random() < empty_chance:
+            sizes.append(0)
+            continue
+        size = min(left, rng.choice((1, 2, 3, 7, 64, 100, rng.randint(1, largest))))
+        sizes.append(size)
+        left -= size
+    return chunks.frame_stored(data, sizes), sizes
+
+
+def stored_split(data, cuts):
+    sizes = []
+    previous = 0
+    for cut in sorted(set(cuts)) + [len(data)]:
+        sizes.append(cut - previous)
+        previous = cut
+    return chunks.frame_stored(data, sizes)

@@ -1,0 +1,195 @@
+import random
+
+import cocotb
+from cocotb.triggers import ClockCycles, RisingEdge
+from orcmodel import rlev2
+
+import orc_env as orc
+from orc_env import WID_OUTPUT
+from orc_mem import cycle_now
+
+RUNS = 64
+RUN_VALUES = 512
+REPEAT_RUNS = 8192
+TARGET_BEATS = 0.90
+
+
+async def measure(dut, name, stream, count, width, **fields):
+    env = await orc.make_env(dut, name, enable=False)
+    env.mem.set_latency(read=150, write=150)
+    if fields.get("mode") and not (env.flt_enable and orc.FILTER_BUILT):
+        return None, None
+    job = env.job(stream, count, width=width, label=name, **fields)
+    await env.submit(job)
+
+    beat_cycles = []
+    burst_ids = []
+
+    def on_beat(burst, address, strobe):
+        burst_ids.append(burst)
+
+    async def sample():
+        while True:
+            await RisingEdge(dut.clk)
+            if dut.m_axi_wvalid.value == 1 and dut.m_axi_wready.value == 1:
+                beat_cycles.append(cycle_now())
+
+    env.mem.w_beat_observers.append(on_beat)
+    sampler = cocotb.start_soon(sample())
+    await env.enable()
+    await env.wait_job(job, cycles=2_000_000)
+    await ClockCycles(dut.clk, 2)
+    sampler.cancel()
+    env.check(job)
+
+    # W beats follow AW order, so the burst ids seen by the memory line up with the handshakes
+    assert len(beat_cycles) == len(burst_ids), \
+        f"cannot measure: {len(beat_cycles)} W handshakes against {len(burst_ids)} beats seen by the memory"
+    output = [(cycle, burst) for cycle, burst in zip(beat_cycles, burst_ids) if burst.ident == WID_OUTPUT]
+    bursts = []
+    for cycle, burst in output:
+        if not bursts or bursts[-1][1] is not burst:
+            bursts.append((cycle, burst))
+    if len(bursts) < 3:
+        raise AssertionError(f"cannot measure: {len(bursts)} output bursts")
+    return output, bursts
+
+
+def report(kind, width, value, unit, target, note=""):
+    line = f"RATE {kind} w{width} {value:.3f} {unit} (target {target:.{3 if note else 2}f}{note})"
+    print(line, flush=True)
+
+
+def direct_runs(rng, width):
+    encoder = rlev2.Encoder(False)
+    for _ in range(RUNS):
+        values = [rng.getrandbits(width) for _ in range(RUN_VALUES)]
+        values[rng.randrange(RUN_VALUES)] |= 1 << (width - 1)
+        encoder.direct(values)
+    assert all(run.width == width for run in encoder.runs)
+    return bytes(encoder.data), len(encoder.values)
+
+
+def delta_runs(rng, width):
+    encoder = rlev2.Encoder(False)
+    step_bits = width - 12
+    for _ in range(RUNS):
+        values = [rng.getrandbits(width - 2)]
+        for _ in range(RUN_VALUES - 1):
+            values.append(values[-1] + rng.getrandbits(step_bits))
+        encoder.delta(values)
+    return bytes(encoder.data), len(encoder.values)
+
+
+def patched_runs(rng, width):
+    encoder = rlev2.Encoder(False)
+    for _ in range(RUNS):
+        values = [rng.getrandbits(width - 4) for _ in range(RUN_VALUES)]
+        for index in rng.sample(range(RUN_VALUES), 20):
+            values[index] |= 1 << (width - 1)
+        encoder.patched_base(values)
+    assert all(run.kind == rlev2.RunType.PATCHED_BASE for run in encoder.runs)
+    return bytes(encoder.data), len(encoder.values)
+
+
+MAKERS = {"direct": direct_runs, "delta": delta_runs, "patched": patched_runs, "predicate": direct_runs}
+
+
+async def beats_case(dut, kind, width):
+    rng = random.Random(f"{kind}{width}")
+    stream, count = MAKERS[kind](rng, width)
+    fields = {}
+    if kind == "predicate":
+        fields = dict(mode=1, op_a=3, bound_a=0, op_b=1, bound_b=(1 << 64) - 1)
+    output, _ = await measure(dut, f"rate_{kind}_w{width}", stream, count, width, **fields)
+    if output is None:
+        print(f"RATE {kind} w{width} not run (the filter is not in this build)", flush=True)
+        return
+    report(kind, width, (len(output) - 1) / (output[-1][0] - output[0][0]), "beats/cycle", TARGET_BEATS)
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def test_rate_direct_w32(dut):
+    await beats_case(dut, "direct", 32)
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def test_rate_direct_w64(dut):
+    await beats_case(dut, "direct", 64)
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def test_rate_delta_w32(dut):
+    await beats_case(dut, "delta", 32)
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def test_rate_delta_w64(dut):
+    await beats_case(dut, "delta", 64)
+
+
+async def repeat_case(dut, width):
+    rng = random.Random(f"repeat{width}")
+    encoder = rlev2.Encoder(False)
+    counts = [rng.randint(3, 10) for _ in range(REPEAT_RUNS)]
+    for count in counts:
+        encoder.short_repeat(rng.getrandbits(width), count)
+    total = len(encoder.values)
+    _, bursts = await measure(dut, f"rate_repeat_w{width}", bytes(encoder.data), total, width)
+
+    # a burst goes out only once its data is complete, so the window runs from the first beat of
+    # the first burst to the first beat of the last full one and holds the runs completed between
+    per_beat = 64 // (width // 8)
+    first_values = per_beat * bursts[0][1].beats
+    last_values = per_beat * sum(burst.beats for _, burst in bursts[:-1])
+    done = 0
+    runs = 0
+    for count in counts:
+        done += count
+        runs += first_values < done <= last_values
+    cycles = bursts[-2][0] - bursts[0][0]
+
+    # the output port carries 64 bytes per cycle, so a run of c values needs max(1, c w / 512) cycles
+    target = len(counts) / sum(max(1.0, count * width / 512) for count in counts)
+    note = ", port limit" if target < 1.0 else ""
+    report("repeat", width, runs / cycles, "runs/cycle", target, note)
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def test_rate_repeat_w8(dut):
+    await repeat_case(dut, 8)
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def test_rate_repeat_w16(dut):
+    await repeat_case(dut, 16)
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def test_rate_repeat_w32(dut):
+    await repeat_case(dut, 32)
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def test_rate_repeat_w64(dut):
+    await repeat_case(dut, 64)
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def test_rate_patched_w32(dut):
+    await beats_case(dut, "patched", 32)
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def test_rate_patched_w64(dut):
+    await beats_case(dut, "patched", 64)
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def test_rate_predicate_w32(dut):
+    await beats_case(dut, "predicate", 32)
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def test_rate_predicate_w64(dut):
+    await beats_case(dut, "predicate", 64)
