@@ -151,6 +151,21 @@ chunk's header offset (``sb_chunk_off``) and the decoded offset of the beat's fi
 whose ``sb_chunk_off`` is the stream length and ``sb_dec_off`` the decoded length. A
 killed job's entries are marked dead and their pages freed one per cycle.
 
+Each 64-bit word of a line is protected by eight check bits of a Hsiao (72,64) SECDED code
+(table in ``hw_ecc.vh``, written by ``scripts/ecc_table.py``). Sixteen encoders take a stage
+of their own between the writer and the bank write, so the writers pick lines on the bank
+that the reader will have left one cycle later. Sixteen decoders take two stages after the
+bank read: the syndrome, then its decode and the correction. Words that hold no byte of the
+line (the padding of a short last line) are not checked.
+
+Every corrected word gives one ``stg_ecc_fixed`` pulse with the line's slot. The pulses
+leave one per cycle from a count per slot, a job's end-of-job beat waits until its count is
+empty, and the reader pauses while any count is at 128 or more. A word with an
+uncorrectable error ends its job with ``STG_ECC``, reporting the chunk's header offset and
+the decoded offset of the 64-byte beat that holds the word. That line and every later line
+of the job are dropped, and no beat of any job is sent until the kill of the failed job
+arrives, so the next job never reaches hw_hdr ahead of it.
+
 Run parser (hw_hdr)
 -------------------
 
@@ -165,25 +180,71 @@ The run buffer is 16 banks (value index mod 16) of 1R1W 64 x 64 bits. Half *h* o
 A delta run's signed delta ``v[i] - v[i-1]`` for *i* >= 2 is at index *i*. Short repeats
 and fixed-delta runs use no buffer.
 
-Patched-base runs (not in this release) add a patch list, extracted 16 entries per cycle
-at up to 40 bits per entry (640 bits per cycle), so that even 35- to 40-bit entries at
-32-bit output keep the list to two cycles per run. Fillers are resolved into absolute
-indices in the same pass, and an index that is not above the previous one is an error.
+A patched-base run is parsed like a direct run behind its 4-byte header and base, and its
+differences go into the buffer unchanged. The patch list follows the data. It is
+extracted 16 entries per cycle at up to 40 bits per entry (640 bits from the window), and
+8 per cycle for 48- to 64-bit entries, so that a list of 31 entries of up to 40 bits takes
+two cycles. A four-stage pipeline beside the unpacker splits each entry into gap and
+patch, resolves fillers into absolute indices with running prefix sums, numbers the
+patched entries in index order and shifts each patch left by the run's width. It checks
+``HDR_PB_INDEX`` and ``HDR_PB_FILLER`` and writes the entries into the patch table of the
+run's half in hw_dec. A run with an empty list still takes one step, which clears the
+table. The half counts as written after the last list step, not after the last data
+step. The parser reports its own faults and ends a job only when no list is in flight,
+so that a list fault of an earlier run always wins.
 
 Run commands (``rc_*``) carry the slot, type, length (1 to 512), buffer half, first value
-(short-repeat value, delta base value), delta base, the fixed-delta flag, the offsets of
+(short-repeat value, delta base value, patched base as a 64-bit two's-complement value),
+delta base, the fixed-delta flag, the offsets of
 the run header for error reports, and ``rc_eoj`` for the end of job (with the stream and
 decoded lengths as offsets). A command that uses a half is issued once the half is fully
 written. hw_dec reads group *g* of half *h* with ``rb_rd_en``, ``rb_rd_half`` and
 ``rb_rd_group`` and gets ``rb_rd_data`` (16 x 64 bits) one cycle later. It returns the
 half with ``rb_release`` / ``rb_release_half`` after its last read.
 
+hw_hdr writes patch lists into hw_dec on the ``pt_wr_*`` port, one step per cycle with no
+handshake. A write is made only to a half that hw_hdr holds and has not yet issued.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - Description
+   * - ``pt_wr_valid``
+     - 1
+     - one list step of a run
+   * - ``pt_wr_half``
+     - 1
+     - buffer half of the run
+   * - ``pt_wr_clear``
+     - 1
+     - first step of the run's list, clears the half's group masks
+   * - ``pt_wr_lanes``
+     - 16
+     - lanes that hold a patch, fillers excluded
+   * - ``pt_wr_ordinal``
+     - 16 x 5
+     - number of the patch in index order within the run
+   * - ``pt_wr_index``
+     - 16 x 9
+     - value index of the patch in the run
+   * - ``pt_wr_value``
+     - 16 x 64
+     - ``patch << width`` modulo 2^64
+
 Decode lanes (hw_dec)
 ---------------------
 
 hw_dec expands short repeats, passes direct values and sums delta runs through a 16-lane
 partial-sum tree in four pipelined levels with one running-sum register, all modulo 2^64.
-It checks each value against the output width, counts values against the job's count,
+Patched runs add their patches on the buffer read path. For each half hw_dec
+holds a 16-bit mask per group and the shifted patches of up to 31 entries by number. In
+the read cycle the group's mask is looked up and every lane's patch number is formed from
+a running count of the patches of earlier groups, which works because groups are read in
+order from 0. In the next cycle each masked lane ORs its patch into the difference, and the
+first level of the sum tree adds the base, so every patch of a group is applied in the
+same cycle. It checks each value against the output width, counts values against the job's count,
 and drops the value whose index equals the count and all after it. Values leave on
 ``dv_*``: up to 16 per cycle in lanes 0 to ``dv_count - 1``, with ``dv_row`` the index of
 lane 0. The end of job is a token with ``dv_eoj`` set and ``dv_row`` equal to the number

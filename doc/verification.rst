@@ -83,7 +83,7 @@ Test plan
      - patched base with fillers, non-increasing patch indices and 35- to 40-bit patch
        entries at 32-bit output; the filter modes with operators at the bounds, chained
        predicate and predicate AND bitmap jobs under random write latency, the predicate
-       bitmap enable; inflate engines with fuzzed chunks decided by zlib; SECDED flips
+       bitmap enable; inflate engines with fuzzed chunks decided by zlib
 
 Cover points
 ------------
@@ -102,6 +102,8 @@ Cover points
    * - four job slots in use at once
      - four-jobs test
    * - staging head reserve in use, producer at the page cap
+     - hw_stg unit test
+   * - staging single and double flips in data and check bits of every word position
      - hw_stg unit test
    * - run buffer both halves full
      - hw_hdr unit test and rate runs
