@@ -1,24 +1,24 @@
 module hw_orc_sva (
-    input wire         clk,
-    input wire         rst_n,
+    input wire clk,
+    input wire rst_n,
 
-    input wire [ 11:0] s_axil_awaddr,
-    input wire         s_axil_awvalid,
-    input wire         s_axil_awready,
-    input wire [ 31:0] s_axil_wdata,
-    input wire [  3:0] s_axil_wstrb,
-    input wire         s_axil_wvalid,
-    input wire         s_axil_wready,
-    input wire [  1:0] s_axil_bresp,
-    input wire         s_axil_bvalid,
-    input wire         s_axil_bready,
-    input wire [ 11:0] s_axil_araddr,
-    input wire         s_axil_arvalid,
-    input wire         s_axil_arready,
-    input wire [ 31:0] s_axil_rdata,
-    input wire [  1:0] s_axil_rresp,
-    input wire         s_axil_rvalid,
-    input wire         s_axil_rready,
+    input wire [11:0] s_axil_awaddr,
+    input wire        s_axil_awvalid,
+    input wire        s_axil_awready,
+    input wire [31:0] s_axil_wdata,
+    input wire [ 3:0] s_axil_wstrb,
+    input wire        s_axil_wvalid,
+    input wire        s_axil_wready,
+    input wire [ 1:0] s_axil_bresp,
+    input wire        s_axil_bvalid,
+    input wire        s_axil_bready,
+    input wire [11:0] s_axil_araddr,
+    input wire        s_axil_arvalid,
+    input wire        s_axil_arready,
+    input wire [31:0] s_axil_rdata,
+    input wire [ 1:0] s_axil_rresp,
+    input wire        s_axil_rvalid,
+    input wire        s_axil_rready,
 
     input wire [  3:0] m_axi_awid,
     input wire [ 39:0] m_axi_awaddr,
@@ -55,8 +55,8 @@ module hw_orc_sva (
     input wire         m_axi_rready
 );
 
-`include "hw_orc_defs.vh"
-`include "hw_rec.vh"
+  `include "hw_orc_defs.vh"
+  `include "hw_rec.vh"
 
   localparam SVA_BURST_SIZE = 3'd6;
   localparam SVA_BURST_INCR = 2'b01;
@@ -104,10 +104,10 @@ module hw_orc_sva (
   // burst queues matching each AW with its W burst
   // W may run ahead of AW, so the W side keeps its own burst lengths and the two
   // queues are compared once both sides of a burst have been seen.
-  reg [7:0] sva_aw_len_q [0:SVA_QUEUE_DEPTH-1];
-  reg [3:0] sva_aw_id_q [0:SVA_QUEUE_DEPTH-1];
-  reg [7:0] sva_w_len_q [0:SVA_QUEUE_DEPTH-1];
-  reg [HW_RING_W-1:0] sva_w_index_q [0:SVA_QUEUE_DEPTH-1];
+  reg [7:0] sva_aw_len_q[0:SVA_QUEUE_DEPTH-1];
+  reg [3:0] sva_aw_id_q[0:SVA_QUEUE_DEPTH-1];
+  reg [7:0] sva_w_len_q[0:SVA_QUEUE_DEPTH-1];
+  reg [HW_RING_W-1:0] sva_w_index_q[0:SVA_QUEUE_DEPTH-1];
   reg [SVA_QUEUE_W:0] sva_aw_ptr_q;
   reg [SVA_QUEUE_W:0] sva_w_ptr_q;
   reg [SVA_QUEUE_W:0] sva_cmp_ptr_q;
@@ -134,9 +134,9 @@ module hw_orc_sva (
       sva_w_beat_q <= 8'd0;
       sva_rec_index_q <= {HW_RING_W{1'b1}};
       for (sva_i = 0; sva_i < SVA_QUEUE_DEPTH; sva_i = sva_i + 1) begin
-        sva_aw_len_q[sva_i] <= 8'd0;
-        sva_aw_id_q[sva_i] <= 4'd0;
-        sva_w_len_q[sva_i] <= 8'd0;
+        sva_aw_len_q[sva_i]  <= 8'd0;
+        sva_aw_id_q[sva_i]   <= 4'd0;
+        sva_w_len_q[sva_i]   <= 8'd0;
         sva_w_index_q[sva_i] <= {HW_RING_W{1'b0}};
       end
     end else begin
@@ -201,23 +201,33 @@ module hw_orc_sva (
   // register bus
   a_lite_aw_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-    s_axil_awvalid && !s_axil_awready |=> s_axil_awvalid && $stable(s_axil_awaddr));
+    s_axil_awvalid && !s_axil_awready |=> s_axil_awvalid && $stable(
+      s_axil_awaddr
+  ));
 
   a_lite_w_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-    s_axil_wvalid && !s_axil_wready |=> s_axil_wvalid && $stable({s_axil_wdata, s_axil_wstrb}));
+    s_axil_wvalid && !s_axil_wready |=> s_axil_wvalid && $stable(
+      {s_axil_wdata, s_axil_wstrb}
+  ));
 
   a_lite_ar_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-    s_axil_arvalid && !s_axil_arready |=> s_axil_arvalid && $stable(s_axil_araddr));
+    s_axil_arvalid && !s_axil_arready |=> s_axil_arvalid && $stable(
+      s_axil_araddr
+  ));
 
   a_lite_b_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-    s_axil_bvalid && !s_axil_bready |=> s_axil_bvalid && $stable(s_axil_bresp));
+    s_axil_bvalid && !s_axil_bready |=> s_axil_bvalid && $stable(
+      s_axil_bresp
+  ));
 
   a_lite_r_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-    s_axil_rvalid && !s_axil_rready |=> s_axil_rvalid && $stable({s_axil_rdata, s_axil_rresp}));
+    s_axil_rvalid && !s_axil_rready |=> s_axil_rvalid && $stable(
+      {s_axil_rdata, s_axil_rresp}
+  ));
 
   // burst form
   a_aw_form :
@@ -273,12 +283,10 @@ module hw_orc_sva (
 
   // outstanding limits
   a_rd_outstanding :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    sva_rd_out_q <= SVA_RD_MAX_OUT);
+  assert property (@(posedge clk) disable iff (!rst_n) sva_rd_out_q <= SVA_RD_MAX_OUT);
 
   a_wr_outstanding :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    sva_wr_out_q <= SVA_WR_MAX_OUT);
+  assert property (@(posedge clk) disable iff (!rst_n) sva_wr_out_q <= SVA_WR_MAX_OUT);
 
   a_ar_limit :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -290,8 +298,7 @@ module hw_orc_sva (
 
   // records
   a_record_single :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    sva_cmp_record |-> sva_cmp_aw_len == 8'd0);
+  assert property (@(posedge clk) disable iff (!rst_n) sva_cmp_record |-> sva_cmp_aw_len == 8'd0);
 
   a_record_order :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -57,7 +57,6 @@ WID_RECORD = 2
 # codecs and widths
 CODEC_NONE = 0
 CODEC_ZLIB = 1
-WIDTH_BITS = {0: 8, 1: 16, 2: 32, 3: 64}
 WIDTH_CODE = {8: 0, 16: 1, 32: 2, 64: 3}
 
 ERROR_NAMES = {
@@ -105,7 +104,6 @@ class Job:
     label: str = ""
     stream: bytes = b""
     index: int = None
-    sequence: int = None
     descriptor: object = None
     expected: object = None
     old_output: bytes = b""
@@ -118,15 +116,9 @@ class Job:
     cancelled: bool = False
     record: list = None
     record_fault: bool = False
-    record_cycle: int = None
-    submit_cycle: int = None
     windows: dict = field(default_factory=dict)
     unanswered: list = field(default_factory=list)
     done: Event = field(default_factory=Event)
-
-    @property
-    def out_addr(self):
-        return self.fields["out_addr"]
 
     @property
     def record_addr(self):
@@ -148,15 +140,13 @@ class OrcEnv:
         self.mem.read_observers.append(self._on_read)
         self.mem.b_observers.append(self._on_b)
         self.next_free = 0x10_0000_0000 + self.rng.randrange(0, 1 << 20) * 4096
-        self.sequence = 0
+        self.created = 0
         self.tail = 0
         self.live = deque()
         self.submitted = []
         self.handed_over = 0
         self.records_answered = 0
         self.records = []
-        self.stray_records = []
-        self.read_beats = 0
         self.write_beats = {WID_OUTPUT: 0, WID_BITMAP: 0, WID_RECORD: 0}
 
     # clock and reset
@@ -277,7 +267,8 @@ class OrcEnv:
                       chunk_limit=chunk_limit, count=count, out_cap=capacity, out_addr=out_addr,
                       record_addr=record_addr)
         fields.update(extra)
-        job = Job(fields=fields, label=label or f"job{self.sequence}", stream=stream,
+        self.created += 1
+        job = Job(fields=fields, label=label or f"job {self.created}", stream=stream,
                   filter_built=filter_built, noise=noise)
         job.descriptor = make_descriptor(fields)
         return job
@@ -338,14 +329,11 @@ class OrcEnv:
         await self.ring_room()
         self._expect(job)
         job.index = self.tail
-        job.sequence = self.sequence
-        self.sequence += 1
         await self.write_slot(job.index, job.descriptor.words(job.noise))
         self.tail = (self.tail + 1) % RING_SLOTS
         self.live.append(job)
         self.submitted.append(job)
         self.handed_over += 1
-        job.submit_cycle = cycle_now()
         if tail:
             await self.hand_over()
         return job
@@ -398,7 +386,6 @@ class OrcEnv:
 
     # monitors
     def _on_read(self, burst):
-        self.read_beats += burst.beats
         first = burst.address // BEAT_BYTES * BEAT_BYTES
         kind = "stream" if burst.ident != 9 else "bitmap_in"
         if kind == "bitmap_in":
@@ -494,7 +481,6 @@ class OrcEnv:
         if len(beats) != 1 or strobe != (1 << 64) - 1:
             raise AssertionError(f"record write at {address:#x} of {len(beats)} beats, strobe {strobe:#x}")
         if not self.live:
-            self.stray_records.append((address, words))
             raise AssertionError(f"record write at {address:#x} with no job waiting: {describe_record(words)}")
         job = self.live[0]
         if address != job.record_addr & ~0x3F or (words[0] & 15) != job.index:
@@ -508,7 +494,6 @@ class OrcEnv:
         self.live.popleft()
         job.record = words
         job.record_fault = burst.response != AxiResp.OKAY
-        job.record_cycle = cycle_now()
         self.records.append(job)
         job.done.set()
 

@@ -114,7 +114,6 @@ class OrcMemory(Reset):
         self.b_observers = []
 
         self.stats = dict(ar=0, r=0, aw=0, w=0, b=0)
-        self.errors = []
         self._tasks = []
         self._sequence = 0
         self._clear_state()
@@ -194,7 +193,6 @@ class OrcMemory(Reset):
         return base + (self.rng.randint(0, jitter) if jitter else 0)
 
     def flag(self, message):
-        self.errors.append(message)
         raise AssertionError(f"memory port: {message}")
 
     # read side

@@ -1,0 +1,326 @@
+import cocotb
+from cocotb.triggers import ClockCycles, Event, RisingEdge
+from orcmodel import chunks
+
+import orc_env as orc
+from orc_env import CODEC_ZLIB, WID_OUTPUT, WID_RECORD
+from orc_mem import cycle_now
+from orc_stim import auto_stream, direct_stream, mixed_stream
+
+ENGINES = 8
+TARGET_CYCLES = 4000
+
+
+async def first_cycle(dut, condition):
+    while True:
+        await RisingEdge(dut.clk)
+        if condition():
+            return cycle_now()
+
+
+def abort_accepted(env):
+    # the register takes the write once both AW and W have been accepted
+    dut = env.dut
+    seen = {}
+
+    def condition():
+        if dut.s_axil_awvalid.value == 1 and dut.s_axil_awready.value == 1 \
+                and int(dut.s_axil_awaddr.value) & 0xFFC == orc.ABORT:
+            seen["aw"] = True
+        if dut.s_axil_wvalid.value == 1 and dut.s_axil_wready.value == 1 \
+                and int(dut.s_axil_wdata.value) >> 31 & 1:
+            seen["w"] = True
+        if len(seen) < 2:
+            return False
+        seen["records"] = len(env.records)
+        seen["answered"] = env.records_answered
+        seen["live"] = list(env.live)
+        return True
+    return seen, cocotb.start_soon(first_cycle(dut, condition))
+
+
+def reading_jobs(env):
+    # jobs with a read burst still queued in the memory model
+    busy = []
+    for queue in env.mem.read_queues.values():
+        for burst in queue:
+            for job in env.live:
+                kind = "bitmap_in" if burst.ident == 9 else "stream"
+                window = job.windows.get(kind)
+                if window is not None and window.touches_beat(burst.address // 64 * 64) and job not in busy:
+                    busy.append(job)
+    return busy
+
+
+class AbortAll:
+    def __init__(self, env):
+        self.env = env
+        self.dut = env.dut
+        self.start = None
+        self.idle = None
+
+    async def fire(self, active=()):
+        env = self.env
+        seen, accepted = abort_accepted(env)
+        self.idle = cocotb.start_soon(first_cycle(self.dut, lambda: self.dut.irq.value == 1))
+        await env.write_ok(orc.ABORT, orc.ABORT_ALL)
+        self.start = await env.watch(accepted, 100, "ABORT write handshake")
+
+        # slots held by records still waiting for their B response leave fewer for fetched jobs,
+        # and a job past them was never fetched, so it reads and writes nothing but its record
+        fetched_at_most = 4 - (seen["records"] - seen["answered"])
+        for position, job in enumerate(seen["live"]):
+            if job in active:
+                job.outcomes = [env.aborted()]
+            elif position >= fetched_at_most:
+                job.outcomes = [env.aborted()]
+                job.windows = {WID_RECORD: job.windows[WID_RECORD]}
+            else:
+                job.outcomes = [env.aborted()] + job.expected.outcomes
+        return seen["live"]
+
+    async def settle(self, jobs, label):
+        env = self.env
+        for job in jobs:
+            await env.wait_job(job)
+            env.check(job)
+        done = await env.watch(self.idle, 20000, f"IDLE interrupt after abort-all ({label})")
+        cycles = done - self.start
+        status = await env.read(orc.STATUS)
+        assert status & 3 == 1, f"STATUS {status:#x} after the IDLE interrupt ({label})"
+        assert await env.read(orc.CTRL) == 0, "abort-all left ENABLE set"
+        await env.write_ok(orc.IRQ_STATUS, 0x3F)
+        self.dut._log.info("abort-all %s: idle after %d cycles", label, cycles)
+        return cycles
+
+
+async def fresh_job(env, label):
+    env.mem.set_latency(read=30, read_jitter=30, write=30, write_jitter=30)
+    env.mem.set_stall(ar=0.1, r=0.1, aw=0.1, w=0.1, b=0.1)
+    await env.enable()
+    data, values = auto_stream(env.rng, 3000, 32, True)
+    kinds = chunks.ZLIB if env.inf_enable else chunks.STORED
+    cut = len(data) // 3
+    stream = chunks.frame(data, [(cut, kinds), (cut, chunks.STORED), (len(data) - 2 * cut, kinds)])
+    jobs = [env.job(stream, len(values), width=32, signed=True, codec=CODEC_ZLIB, label=f"{label} zlib"),
+            env.job(data, len(values), width=32, signed=True, label=f"{label} none")]
+    await env.run(jobs)
+    for job in jobs:
+        assert job.expected.status == orc.STATUS_DONE
+    await env.finish()
+
+
+def big_jobs(env, number, values=6000, width=64, label="job"):
+    jobs = []
+    for index in range(number):
+        data, decoded = direct_stream(env.rng, values, width)
+        jobs.append(env.job(data, len(decoded), width=width, label=f"{label} {index}"))
+    return jobs
+
+
+@cocotb.test(timeout_time=10, timeout_unit="ms")
+async def test_abort_all_reads_outstanding(dut):
+    env = await orc.make_env(dut, "test_abort_all_reads_outstanding", irq=orc.IRQ_IDLE)
+    env.mem.set_latency(read=1500, read_jitter=300)
+    jobs = big_jobs(env, 7)
+    await env.submit_all(jobs)
+
+    async def reads_out():
+        while env.mem.reads_outstanding < 12:
+            await ClockCycles(dut.clk, 5)
+    await env.watch(reads_out(), 5000, "twelve reads outstanding")
+    abort = AbortAll(env)
+    active = reading_jobs(env)
+    assert active, "no job has reads outstanding"
+    waiting = await abort.fire(active)
+    await abort.settle(waiting, "reads outstanding")
+    await fresh_job(env, "after reads outstanding")
+
+
+@cocotb.test(timeout_time=10, timeout_unit="ms")
+async def test_abort_all_half_burst(dut):
+    env = await orc.make_env(dut, "test_abort_all_half_burst", irq=orc.IRQ_IDLE)
+    env.mem.set_latency(read=20, write=40)
+    env.mem.set_stall(w=0.8)
+    jobs = big_jobs(env, 5, values=8000)
+    victim = jobs[0]
+    halfway = Event()
+    progress = {}
+
+    def on_beat(burst, address, strobe):
+        if burst.ident != WID_OUTPUT:
+            return
+        progress[burst] = progress.get(burst, 0) + 1
+        window = victim.windows[WID_OUTPUT]
+        if not halfway.is_set() and burst.beats >= 16 and window.holds(burst.address) \
+                and burst.address > window.address and progress[burst] == burst.beats // 2:
+            progress["chosen"] = burst
+            halfway.set()
+
+    env.mem.w_beat_observers.append(on_beat)
+    await env.submit_all(jobs)
+    await env.watch(halfway.wait(), 50000, "an output burst of the victim half sent")
+    burst = progress["chosen"]
+    abort = AbortAll(env)
+    waiting = await abort.fire([victim])
+    sent = progress[burst]
+    dut._log.info("abort-all took with %d of %d beats of the burst at %#x sent", sent, burst.beats, burst.address)
+    assert sent < burst.beats, "the burst was complete before abort-all took effect"
+    await abort.settle(waiting, "write burst half sent")
+    assert progress[burst] == burst.beats, "the half-sent burst was not completed"
+    await fresh_job(env, "after a half-sent burst")
+
+
+@cocotb.test(timeout_time=10, timeout_unit="ms")
+async def test_abort_all_record_in_flight(dut):
+    env = await orc.make_env(dut, "test_abort_all_record_in_flight", irq=orc.IRQ_IDLE)
+    env.mem.set_latency(read=40, write=900)
+    jobs = []
+    for index in range(6):
+        data, values = mixed_stream(env.rng, 200 if index == 0 else 5000, 32)
+        jobs.append(env.job(data, len(values), width=32, label=f"record window {index}"))
+    record_sent = Event()
+
+    def on_write(burst, beats):
+        if burst.ident == WID_RECORD and not record_sent.is_set():
+            record_sent.set()
+
+    env.mem.write_observers.append(on_write)
+    await env.submit_all(jobs)
+    await env.watch(record_sent.wait(), 50000, "the first record write")
+    first = jobs[0]
+    assert first.record is not None and env.records_answered == 0
+    abort = AbortAll(env)
+    waiting = await abort.fire()
+    assert first not in waiting
+    await abort.settle(waiting, "record write in flight")
+    env.check(first)
+    await ClockCycles(dut.clk, 200)
+    assert len(env.records) == len(jobs), f"{len(env.records)} records for {len(jobs)} jobs"
+    assert await env.read(orc.GLOBAL_ERR) == 0
+    assert await env.read(orc.RING_DONE) == env.tail
+    await fresh_job(env, "after a record in flight")
+
+
+@cocotb.test(timeout_time=10, timeout_unit="ms")
+async def test_abort_all_pool_empty(dut):
+    env = await orc.make_env(dut, "test_abort_all_pool_empty", irq=orc.IRQ_IDLE)
+    env.mem.set_latency(read=30, write=30)
+    env.mem.set_stall(aw=1.0)
+    data, values = direct_stream(env.rng, 45000, 64)
+    victim = env.job(data, len(values), label="fills the staging pool")
+    reads = []
+    env.mem.read_observers.append(lambda burst: reads.append((cycle_now(), burst.beats)))
+    await env.submit(victim)
+
+    # with every write held the stream backs up until staging has no free page
+    async def stalled():
+        while not reads or cycle_now() - reads[-1][0] < 3000:
+            await ClockCycles(dut.clk, 100)
+    await env.watch(stalled(), 60000, "stream reads stalling behind a full staging pool")
+    fetched = 64 * sum(beats for _, beats in reads)
+    dut._log.info("stream reads stalled after %d bytes", fetched)
+    assert fetched >= 240 * 1024, f"stream reads stalled after {fetched} bytes, before staging can be full"
+    assert fetched < len(data), "the whole stream was read"
+    abort = AbortAll(env)
+    waiting = await abort.fire([victim])
+    env.mem.set_stall(aw=0.0)
+    await abort.settle(waiting, "staging pool empty")
+    await fresh_job(env, "after an empty pool")
+
+
+@cocotb.test(timeout_time=10, timeout_unit="ms")
+async def test_abort_all_engines_busy(dut):
+    env = await orc.make_env(dut, "test_abort_all_engines_busy", irq=orc.IRQ_IDLE)
+    assert env.inf_enable, "every engine busy needs an INF_ENABLE = 1 build"
+    env.mem.set_latency(read=600, read_jitter=100)
+    jobs = []
+    for index in range(3):
+        # chunks of 40 KB that barely compress keep an engine fetching for about 20 read latencies
+        data, values = direct_stream(env.rng, 45000, 64)
+        step = len(data) // 9
+        plan = [(step, chunks.ZLIB)] * 8 + [(len(data) - 8 * step, chunks.ZLIB)]
+        jobs.append(env.job(chunks.frame(data, plan), len(values), codec=CODEC_ZLIB, label=f"engines {index}"))
+    await env.submit_all(jobs)
+
+    def engines_reading():
+        return {ident for ident, queue in env.mem.read_queues.items() if 1 <= ident <= ENGINES and queue}
+
+    async def all_busy():
+        while len(engines_reading()) < ENGINES:
+            await ClockCycles(dut.clk, 4)
+    await env.watch(all_busy(), 30000, "reads outstanding on all eight engines")
+    abort = AbortAll(env)
+    waiting = await abort.fire(reading_jobs(env))
+    await abort.settle(waiting, "every engine busy")
+    await fresh_job(env, "after every engine busy")
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def test_abort_all_idle_rate(dut):
+    env = await orc.make_env(dut, "test_abort_all_idle_rate", irq=orc.IRQ_IDLE)
+    worst = 0
+    for moment in (300, 1500, 4000):
+        env.mem.set_latency(read=150, write=150)
+        env.mem.set_stall(ar=0, r=0, aw=0, w=0, b=0)
+        jobs = big_jobs(env, 4, values=9000, label=f"at {moment}")
+        if env.inf_enable:
+            data, values = mixed_stream(env.rng, 9000, 64)
+            step = len(data) // 8
+            plan = [(step, chunks.ZLIB)] * 7 + [(len(data) - 7 * step, chunks.ZLIB)]
+            jobs.insert(1, env.job(chunks.frame(data, plan), len(values), codec=CODEC_ZLIB,
+                                   label=f"at {moment} compressed"))
+        jobs += big_jobs(env, 3, values=200, label=f"queued at {moment}")
+        await env.submit_all(jobs)
+        await ClockCycles(dut.clk, moment)
+        abort = AbortAll(env)
+        waiting = await abort.fire(reading_jobs(env))
+        worst = max(worst, await abort.settle(waiting, f"{moment} cycles in"))
+        await env.enable()
+    print(f"RATE abort-all idle {worst} cycles (target {TARGET_CYCLES})", flush=True)
+    assert worst <= TARGET_CYCLES, f"abort-all took {worst} cycles to idle"
+    await fresh_job(env, "after the idle measurements")
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def test_recovery_rate(dut):
+    env = await orc.make_env(dut, "test_recovery_rate", enable=False)
+    env.mem.set_latency(read=150, write=150)
+    worst = 0
+    for which in (1, 6, 20):
+        victim = big_jobs(env, 1, values=12000, label=f"read error on burst {which}")[0]
+        behind = big_jobs(env, 3, values=5000, label=f"behind burst {which}")
+        victim.outcomes = [env.bus_error("BUS_READ")]
+        bursts = []
+
+        def fault(burst):
+            stream = victim.windows.get("stream")
+            if burst.ident == 0 and stream is not None and stream.touches_beat(burst.address // 64 * 64):
+                bursts.append(burst)
+                if len(bursts) == which:
+                    return burst.beats - 1
+            return None
+
+        env.mem.read_fault = fault
+        await env.submit_all([victim] + behind)
+        record = victim.fields["record_addr"] & ~0x3F
+        error_seen = cocotb.start_soon(first_cycle(dut, lambda: dut.m_axi_rvalid.value == 1
+                                                   and dut.m_axi_rready.value == 1 and int(dut.m_axi_rresp.value)))
+        record_written = cocotb.start_soon(first_cycle(dut, lambda: dut.m_axi_awvalid.value == 1
+                                                       and dut.m_axi_awready.value == 1
+                                                       and int(dut.m_axi_awid.value) == WID_RECORD
+                                                       and int(dut.m_axi_awaddr.value) == record))
+        await env.enable()
+        for job in [victim] + behind:
+            await env.wait_job(job)
+            env.check(job)
+        detected = await env.watch(error_seen, 1000, "the RRESP error beat")
+        written = await env.watch(record_written, 1000, "the record AW of the failed job")
+        cycles = written - detected
+        dut._log.info("read error on burst %d: record %d cycles after the error beat", which, cycles)
+        worst = max(worst, cycles)
+        env.mem.read_fault = None
+        await env.finish()
+        await env.enable(False)
+    print(f"RATE recovery {worst} cycles (target {TARGET_CYCLES})", flush=True)
+    assert worst <= TARGET_CYCLES, f"the failed job's record came {worst} cycles after the error"
