@@ -551,7 +551,7 @@ Other errors report 0 in both fields, and so do records with status done or abor
      - ``STG_ECC``
      - hw_stg
      - uncorrectable staging error
-     - decoded data, the line's first byte
+     - decoded data, the first byte of the 64-byte beat holding the faulty word
    * - 0x40
      - ``HDR_TRUNCATED``
      - hw_hdr

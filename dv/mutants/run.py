@@ -61,8 +61,10 @@ def run(row, build_dir):
     log = work / "run.log"
     if make(SUITES, "mutant-build", work, row["test"], log) != 0:
         return row, "no build"
-    if make(SUITES, "mutant-run", work, row["test"], log) != 0:
-        return row, "killed"
+    suite, _, names = row["test"].partition(":")
+    for name in names.split("+"):
+        if make(SUITES, "mutant-run", work, f"{suite}:{name}", log) != 0:
+            return row, f"killed by {name}"
     return row, "survived"
 
 
@@ -86,7 +88,7 @@ def main():
     failed = 0
     for row, outcome in results:
         print(f"{row['ident']} {row['unit']:4} {row['where']:32} {outcome}")
-        if outcome == "killed":
+        if outcome.startswith("killed"):
             killed += 1
         else:
             failed += 1

@@ -8,22 +8,25 @@ JOBS ?= $(shell nproc)
 override BUILD_DIR := $(abspath $(BUILD_DIR))
 override RTL_DIR := $(abspath $(RTL_DIR))
 override SVA_DIR := $(abspath $(SVA_DIR))
-INF_ENABLE ?= 0
+INF_ENABLE ?= 1
 FLT_ENABLE ?= 1
 
 TEST_MODULES ?= test_build test_regs test_stream test_values test_patched test_filter test_output test_jobs \
-  test_abort test_random
+  test_abort test_random test_patched_base test_filter_modes test_inflate test_ecc test_abort_all
 RATE_MODULE = test_rate
 
 # module.test for every cocotb test found in the modules
 list_tests = $(foreach m,$(1),$(addprefix $(m).,$(shell sed -n 's/^async def \(test_[a-z0-9_]*\).*/\1/p' $(TB_DIR)/$(m).py)))
 
-# per-build settings: main build and the build without the filter
+# per-build settings: main build, the build without the filter and the build without inflate
 VARIANT ?= main
+VARIANT_INF = $(INF_ENABLE)
+VARIANT_FLT = $(FLT_ENABLE)
 ifeq ($(VARIANT),noflt)
   VARIANT_FLT = 0
-else
-  VARIANT_FLT = $(FLT_ENABLE)
+endif
+ifeq ($(VARIANT),noinf)
+  VARIANT_INF = 0
 endif
 SIM_DIR = $(BUILD_DIR)/sim_$(VARIANT)
 
@@ -42,11 +45,11 @@ else
   CUSTOM_COMPILE_DEPS = $(shell find $(RTL_DIR) -name '*.v' -o -name '*.vh' -o -name '*.f')
 endif
 COMPILE_ARGS += -F $(RTL_DIR)/hw_orc.f
-COMPILE_ARGS += -GINF_ENABLE=$(INF_ENABLE) -GFLT_ENABLE=$(VARIANT_FLT)
+COMPILE_ARGS += -GINF_ENABLE=$(VARIANT_INF) -GFLT_ENABLE=$(VARIANT_FLT)
 COMPILE_ARGS += --assert --x-initial unique --x-assign unique
 COMPILE_ARGS += $(TB_DIR)/checkers.vlt
 BUILD_ARGS += OPT_FAST=-O2 OPT_SLOW=-O1
-export ORC_INF_ENABLE = $(INF_ENABLE)
+export ORC_INF_ENABLE = $(VARIANT_INF)
 export ORC_FLT_ENABLE = $(VARIANT_FLT)
 export PYTHONPATH := $(TB_DIR):$(MODEL_DIR):$(PYTHONPATH)
 export PYTHONDONTWRITEBYTECODE = 1
@@ -58,16 +61,20 @@ sim-build: $(SIM_BUILD)/Vtop
 else
 
 MAIN_TESTS := $(call list_tests,$(TEST_MODULES))
-NOFLT_TESTS := $(call list_tests,test_build)
+NOFLT_TESTS := $(call list_tests,test_build) test_filter_modes.test_filter_modes_by_build
+NOINF_TESTS := $(call list_tests,test_build) test_stream.test_doc_chunk_headers test_random.test_random_plain \
+  test_random.test_random_zlib test_abort.test_reset_mid_traffic
 RATE_TESTS := $(call list_tests,$(RATE_MODULE))
 SUB = $(MAKE) --no-print-directory -f $(TB_DIR)/Makefile ORC_SIM=1 BUILD_DIR=$(BUILD_DIR) RTL_DIR=$(RTL_DIR)
 
-.PHONY: test rate build build-main build-noflt mutant-build mutant-run clean
+.PHONY: test rate build build-main build-noflt build-noinf mutant-build mutant-run clean
 
 test: build
 	@rm -rf $(BUILD_DIR)/results && mkdir -p $(BUILD_DIR)/results
-	@$(MAKE) --no-print-directory -k -j$(JOBS) $(addprefix run-main+,$(MAIN_TESTS)) $(addprefix run-noflt+,$(NOFLT_TESTS)) || true
-	@$(PYTHON) $(TB_DIR)/summary.py $(BUILD_DIR)/results $(addprefix main.,$(MAIN_TESTS)) $(addprefix noflt.,$(NOFLT_TESTS))
+	@$(MAKE) --no-print-directory -k -j$(JOBS) $(addprefix run-main+,$(MAIN_TESTS)) \
+	  $(addprefix run-noflt+,$(NOFLT_TESTS)) $(addprefix run-noinf+,$(NOINF_TESTS)) || true
+	@$(PYTHON) $(TB_DIR)/summary.py $(BUILD_DIR)/results $(addprefix main.,$(MAIN_TESTS)) \
+	  $(addprefix noflt.,$(NOFLT_TESTS)) $(addprefix noinf.,$(NOINF_TESTS))
 
 rate:
 	@$(MAKE) --no-print-directory -j$(JOBS) build-main
@@ -77,7 +84,7 @@ rate:
 	@$(PYTHON) $(TB_DIR)/summary.py $(BUILD_DIR)/results $(addprefix main.,$(RATE_TESTS))
 
 build:
-	@$(MAKE) --no-print-directory -j$(JOBS) build-main build-noflt
+	@$(MAKE) --no-print-directory -j$(JOBS) build-main build-noflt build-noinf
 
 build-main:
 	@$(SUB) VARIANT=main sim-build
@@ -85,12 +92,16 @@ build-main:
 build-noflt:
 	@$(SUB) VARIANT=noflt sim-build
 
+build-noinf:
+	@$(SUB) VARIANT=noinf sim-build
+
 # one simulation per test, seeded from its name
 run-%:
 	@variant=$(firstword $(subst +, ,$*)); name=$(lastword $(subst +, ,$*)); \
 	module=$${name%%.*}; test=$${name#*.}; \
 	seed=$$(( $$(printf '%s' "$$name" | cksum | cut -d' ' -f1) % 1000000 + 1 )); \
 	mkdir -p $(BUILD_DIR)/run/$$variant.$$name; \
+	rm -f $(BUILD_DIR)/results/$$variant.$$name.xml; \
 	cd $(BUILD_DIR)/run/$$variant.$$name && \
 	$(SUB) ORC_RUN=1 VARIANT=$$variant COCOTB_TEST_MODULES=$$module COCOTB_TEST_FILTER='^'"$$module.$$test"'$$$$'  \
 	  COCOTB_RESULTS_FILE=$(BUILD_DIR)/results/$$variant.$$name.xml COCOTB_RANDOM_SEED=$$seed \
@@ -101,16 +112,17 @@ run-%:
 	exit $$status
 
 # planted-fault runs: MUTANT_TEST names a test as module.test or test
+# planted faults outside hw_inf run on the build without inflate, which builds faster
 mutant-build:
-	@$(MAKE) --no-print-directory -j$(JOBS) build-main
+	@$(MAKE) --no-print-directory -j$(JOBS) build-noinf
 
 mutant-run:
 	@name="$(MUTANT_TEST)"; \
 	case "$$name" in *.*) ;; *) module=$$(grep -l "^async def $$name(" $(TB_DIR)/test_*.py | head -1); \
 	  name="$$(basename $$module .py).$$name";; esac; \
-	rm -f $(BUILD_DIR)/results/main.$$name.xml; mkdir -p $(BUILD_DIR)/results; \
-	$(MAKE) --no-print-directory run-main+$$name; \
-	$(PYTHON) $(TB_DIR)/summary.py $(BUILD_DIR)/results main.$$name
+	mkdir -p $(BUILD_DIR)/results; \
+	$(MAKE) --no-print-directory run-noinf+$$name; \
+	$(PYTHON) $(TB_DIR)/summary.py $(BUILD_DIR)/results noinf.$$name
 
 clean:
 	rm -rf $(BUILD_DIR)

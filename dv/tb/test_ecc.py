@@ -213,7 +213,7 @@ async def test_ecc_double_flips(dut):
         word = rng.choice(list(words))
         staging.flip(line, word, data_positions=rng.sample(range(64), data_flips),
                      check_positions=rng.sample(range(8), check_flips))
-        offset = line[3]
+        offset = line[3] + (64 if word >= 8 else 0)
         job.outcomes = [Outcome(Record(Status.ERROR, Err.STG_ECC, offset, offset), unit="hw_stg")]
         behind = []
         for index in range(2):
