@@ -64,7 +64,8 @@ MAIN_TESTS := $(call list_tests,$(TEST_MODULES))
 NOFLT_TESTS := $(call list_tests,test_build) test_filter_modes.test_filter_modes_by_build
 NOINF_TESTS := $(call list_tests,test_build) test_stream.test_doc_chunk_headers test_random.test_random_plain \
   test_random.test_random_zlib test_abort.test_reset_mid_traffic
-RATE_TESTS := $(call list_tests,$(RATE_MODULE))
+RATE_TESTS := $(call list_tests,$(RATE_MODULE)) test_abort_all.test_abort_all_idle_rate \
+  test_abort_all.test_recovery_rate
 SUB = $(MAKE) --no-print-directory -f $(TB_DIR)/Makefile ORC_SIM=1 BUILD_DIR=$(BUILD_DIR) RTL_DIR=$(RTL_DIR)
 
 .PHONY: test rate build build-main build-noflt build-noinf mutant-build mutant-run clean
