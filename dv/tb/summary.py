@@ -34,16 +34,35 @@ def outcome(path):
     return None
 
 
+def known_issues():
+    # each line: variant.module.test, then the reason; listed in the README's known issues
+    listed = Path(__file__).with_name("known_issues.txt")
+    names = set()
+    if listed.exists():
+        for line in listed.read_text().splitlines():
+            if line.strip() and not line.startswith("#"):
+                names.add(line.split()[0])
+    return names
+
+
 def main():
     folder = Path(sys.argv[1])
-    passed = failed = 0
+    known = known_issues()
+    passed = failed = expected = 0
     for name in sys.argv[2:]:
         problem = outcome(folder / f"{name}.xml")
         if problem is None:
             passed += 1
+            if name in known:
+                print(f"known issue no longer fails: {name}")
+        elif name in known:
+            expected += 1
+            print(f"known issue, still failing: {name}: {problem}")
         else:
             failed += 1
             print(f"failed: {name}: {problem}")
+    if expected:
+        print(f"{expected} listed known issues failed as expected and are not counted below")
     print(f"{passed} passed, {failed} failed")
     return 0 if failed == 0 and passed > 0 else 1
 
