@@ -30,7 +30,10 @@ module hw_stg_sva #(
     input logic [OQ_W-1:0] oq_head_entry,
     input logic oq_head_eoj,
     input logic oq_head_dead,
+    input logic oq_head_done,
+    input logic [PAGE_W+3:0] oq_head_written,
     input logic rd_pop,
+    input logic rd_issue_r0,
     input logic wr_alloc_a,
     input logic [PAGE_W-1:0] pg_alloc_page,
     input logic [PAGE_W:0] pg_free_count,
@@ -48,6 +51,7 @@ module hw_stg_sva #(
     input logic [2:0] out_count,
     input logic [3:0] job_kill,
     input logic [3:0] stg_busy,
+    input logic [3:0] ecc_slot_busy,
     input logic stg_err_valid,
     input logic [1:0] stg_err_slot,
     input logic [7:0] stg_err_code,
@@ -193,6 +197,51 @@ module hw_stg_sva #(
       assert property (@(posedge clk) disable iff (!rst_n) pl_valid[p] |-> pl_bytes[p*8+:8] <= 8'd128);
     end
   endgenerate
+
+  // page owners and reader progress
+  localparam int READ_STALL_LIMIT = 5;
+
+  logic [OQ_W-1:0] page_owner[PAGES];
+  logic [PAGE_W+3:0] lines_issued;
+  int read_stall;
+  logic read_work;
+
+  // the reader is held on purpose while corrected words wait to be reported or a job is stopped
+  always_comb begin
+    read_work = oq_head_valid && !oq_head_dead && (oq_head_eoj || (oq_head_written != lines_issued)) &&
+        (ecc_slot_busy == '0) && (stopped == '0) && !stg_err_valid;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int p = 0; p < PAGES; p++) page_owner[p] <= '0;
+      lines_issued <= '0;
+      read_stall   <= 0;
+    end else begin
+      if (wr_alloc_a) page_owner[pg_alloc_page] <= u_wr.wr_sel_entry_a;
+      if (rd_pop) lines_issued <= '0;
+      else if (rd_issue_r0) lines_issued <= lines_issued + 1'b1;
+      if (rd_issue_r0 || !sb_ready || !read_work) read_stall <= 0;
+      else read_stall <= read_stall + 1;
+    end
+  end
+
+  a_alloc_once :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_alloc_a |-> !page_owned[pg_alloc_page]);
+  a_free_held :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_free |-> page_owned[rd_free_page]);
+  a_free_owner :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_free |-> page_owner[rd_free_page] == oq_head_entry);
+  a_pop_released :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_pop |-> held[oq_head_entry] == int'(rd_free));
+  a_free_list :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      int'(pg_free_count) == PAGES - int'(u_page.pg_fresh_q) + int'(u_page.pg_list_count));
+  a_read_progress :
+  assert property (@(posedge clk) disable iff (!rst_n) read_stall < READ_STALL_LIMIT);
+  a_dead_progress :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      oq_head_valid && oq_head_dead && oq_head_done |-> rd_free || rd_pop);
 
 endmodule
 
