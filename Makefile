@@ -66,5 +66,15 @@ mutants:
 synth:
 	$(MAKE) -C syn synth BUILD_DIR=$(BUILD_DIR)/synth
 
+.PHONY: formal
+
+# staging page ownership proof, where any result other than PASS (a time-out too) fails
+formal:
+	@mkdir -p $(BUILD_DIR)/formal
+	sby -f --prefix $(BUILD_DIR)/formal/stg dv/formal/stg/hw_stg.sby prove progress cover
+	@for t in prove progress cover; do \
+	  test -f $(BUILD_DIR)/formal/stg_$$t/PASS || { echo "formal stg $$t did not pass"; exit 1; }; \
+	done
+
 clean:
 	rm -rf $(BUILD_DIR)
