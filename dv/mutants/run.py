@@ -84,14 +84,26 @@ def main():
     with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
         results = list(pool.map(lambda row: run(row, build_dir), rows))
 
+    # survivors listed here are known issues in the README and are reported apart
+    listed = pathlib.Path(__file__).with_name("known_survivors.txt")
+    known = set()
+    if listed.exists():
+        known = {line.split()[0] for line in listed.read_text().splitlines()
+                 if line.strip() and not line.startswith("#")}
+
     killed = 0
     failed = 0
+    expected = 0
     for row, outcome in results:
         print(f"{row['ident']} {row['unit']:4} {row['where']:32} {outcome}")
         if outcome.startswith("killed"):
             killed += 1
+        elif outcome == "survived" and row["ident"] in known:
+            expected += 1
         else:
             failed += 1
+    if expected:
+        print(f"{expected} listed known survivors not counted below")
     print(f"mutants: {killed} passed, {failed} failed")
     return 0 if failed == 0 else 1
 
