@@ -86,7 +86,12 @@ only when a 1 KiB landing slot is free for the client's class: the stream client
 at most 12 slots, the engines together are always left two and the bitmap reader one. The
 client must be able to take the whole burst when it asks. Data returns per client in
 request order on the shared ``rd_data`` / ``rd_data_last`` bus with ``rd_data_valid[c]``
-and ``rd_data_ready[c]``, one beat per cycle in all. An ``RRESP`` error is reported to the
+and ``rd_data_ready[c]``, one beat per cycle in all. Beats of all clients leave through one
+in-order delivery queue of ``HW_RD_SKID`` entries. The engines and the bitmap reader
+always take their beats, but the stream client can stall, so a stream beat is picked only
+while hw_chk signals on ``rd_stream_room`` that it can hold every beat that may be in
+flight. A stalled stream can then never hold the queue against an engine that the head
+chunk waits for. An ``RRESP`` error is reported to the
 job table when the beat lands. The beat is still delivered.
 
 The landing buffer is 16 KiB in one-port RAM, organised as 128 lines of two beats used in

@@ -133,6 +133,7 @@ module hw_orc #(
   wire [        HW_CLIENTS*HW_SLOT_W-1:0] rd_req_slot;
   wire [                  HW_CLIENTS-1:0] rd_data_valid;
   wire [                  HW_CLIENTS-1:0] rd_data_ready;
+  wire                                    rd_stream_room;
   wire [                   HW_DATA_W-1:0] rd_data;
   wire                                    rd_data_last;
 
@@ -348,6 +349,7 @@ module hw_orc #(
       .rd_req_slot       (rd_req_slot),
       .rd_data_valid     (rd_data_valid),
       .rd_data_ready     (rd_data_ready),
+      .rd_stream_room    (rd_stream_room),
       .rd_data           (rd_data),
       .rd_data_last      (rd_data_last),
       .ob_valid          (ob_valid),
@@ -387,6 +389,7 @@ module hw_orc #(
       .rd_req_slot    (rd_req_slot[HW_CLIENT_STREAM*HW_SLOT_W+:HW_SLOT_W]),
       .rd_data_valid  (rd_data_valid[HW_CLIENT_STREAM]),
       .rd_data_ready  (rd_data_ready[HW_CLIENT_STREAM]),
+      .rd_data_room   (rd_stream_room),
       .rd_data        (rd_data),
       .rd_data_last   (rd_data_last),
       .oq_valid       (oq_valid),

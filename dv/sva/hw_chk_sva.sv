@@ -47,7 +47,7 @@ module hw_chk_sva #(
     input wire [  26:0] bt_tag,
     input wire [   4:0] rq_outstanding,
     input wire [   4:0] trk_count,
-    input wire [   2:0] bt_count,
+    input wire [   3:0] bt_count,
     input wire [   2:0] pk_credit,
     input wire          pk_head_valid,
     input wire [   1:0] pk_head_slot,
@@ -93,7 +93,7 @@ module hw_chk_sva #(
   assert property (@(posedge clk) disable iff (!rst_n) bt_pop |-> bt_valid);
 
   a_bt_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) bt_count <= 3'd4);
+  assert property (@(posedge clk) disable iff (!rst_n) bt_count <= 4'd8);
 
   // beats never run ahead of the cursor
   a_bt_order :

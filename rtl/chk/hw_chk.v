@@ -19,6 +19,7 @@ module hw_chk #(
     rd_req_slot,
     rd_data_valid,
     rd_data_ready,
+    rd_data_room,
     rd_data,
     rd_data_last,
     oq_valid,
@@ -71,6 +72,7 @@ module hw_chk #(
   output wire [HW_SLOT_W-1:0] rd_req_slot;
   input wire rd_data_valid;
   output wire rd_data_ready;
+  output wire rd_data_room;
   input wire [HW_DATA_W-1:0] rd_data;
   input wire rd_data_last;
   output wire oq_valid;
@@ -194,7 +196,7 @@ module hw_chk #(
   /* verilator lint_off UNUSEDSIGNAL */
   wire [4:0] rq_outstanding;
   wire [4:0] trk_count;
-  wire [2:0] bt_count;
+  wire [3:0] bt_count;
   wire [2:0] pk_credit;
   wire pk_head_valid;
   wire [HW_SLOT_W-1:0] pk_head_slot;
@@ -235,6 +237,7 @@ module hw_chk #(
       .rd_req_beats    (rd_req_beats),
       .rd_data_valid   (rd_data_valid),
       .rd_data_ready   (rd_data_ready),
+      .rd_data_room    (rd_data_room),
       .rd_data         (rd_data),
       .rd_data_last    (rd_data_last),
       .bt_valid        (bt_valid),

@@ -17,6 +17,7 @@ module hw_chk_rd (
     rd_req_beats,
     rd_data_valid,
     rd_data_ready,
+    rd_data_room,
     rd_data,
     rd_data_last,
     bt_valid,
@@ -37,9 +38,10 @@ module hw_chk_rd (
   localparam RQ_MAX_OUT = 16;
   localparam RQ_OUT_W = 5;
   localparam TRK_DEPTH_W = 4;
-  localparam BT_DEPTH = 4;
-  localparam BT_DEPTH_W = 2;
+  localparam BT_DEPTH = 8;
+  localparam BT_DEPTH_W = 3;
   localparam BT_W = HW_DATA_W + CHK_TAG_W;
+  localparam [BT_DEPTH_W:0] BT_ROOM = BT_DEPTH - HW_RD_SKID;
 
   localparam [2:0] RQ_IDLE = 3'd0;
   localparam [2:0] RQ_PREP = 3'd1;
@@ -66,6 +68,7 @@ module hw_chk_rd (
   output wire [HW_RD_BEATS_W-1:0] rd_req_beats;
   input wire rd_data_valid;
   output wire rd_data_ready;
+  output wire rd_data_room;
   input wire [HW_DATA_W-1:0] rd_data;
   input wire rd_data_last;
   output wire bt_valid;
@@ -133,6 +136,9 @@ module hw_chk_rd (
   wire [CHK_TAG_W-1:0] rx_tag = rx_first_q ? trk_head : rx_next_q;
 
   assign rd_data_ready = rq_discard || bt_in_ready;
+  // room for every beat the streamer may have selected, so a stalled bypass never leaves a
+  // beat at the head of the streamer's shared output queue
+  assign rd_data_room = rq_discard || (bt_count <= BT_ROOM);
   assign rd_req_valid = rq_req_valid_q;
   assign rd_req_addr = {rq_req_abs_q, {HW_BEAT_W{1'b0}}};
   assign rd_req_beats = rq_req_beats_q;

@@ -32,6 +32,8 @@ localparam HW_CLIENT_ENGINE0 = 1;
 localparam HW_CLIENT_BITMAP = 9;
 localparam HW_RD_BEATS_W = 5;
 localparam HW_RD_MAX_BEATS = 16;
+// beats the read streamer may have selected for a client and not yet delivered
+localparam HW_RD_SKID = 6;
 
 // write ids
 localparam HW_WID_OUTPUT = 4'd0;

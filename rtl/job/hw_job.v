@@ -113,6 +113,7 @@ module hw_job #(
     rd_req_slot,
     rd_data_valid,
     rd_data_ready,
+    rd_stream_room,
     rd_data,
     rd_data_last,
     ob_valid,
@@ -254,6 +255,7 @@ module hw_job #(
   input wire [HW_CLIENTS*HW_SLOT_W-1:0] rd_req_slot;
   output wire [HW_CLIENTS-1:0] rd_data_valid;
   input wire [HW_CLIENTS-1:0] rd_data_ready;
+  input wire rd_stream_room;
   output wire [HW_DATA_W-1:0] rd_data;
   output wire rd_data_last;
   input wire ob_valid;
@@ -519,6 +521,7 @@ module hw_job #(
       .rd_req_slot(rd_req_slot),
       .rd_data_valid(rd_data_valid),
       .rd_data_ready(rd_data_ready),
+      .rd_stream_room(rd_stream_room),
       .rd_data(rd_data),
       .rd_data_last(rd_data_last),
       .rd_bmi_open(rd_bmi_open),

@@ -8,6 +8,7 @@ module hw_job_rd (
     rd_req_slot,
     rd_data_valid,
     rd_data_ready,
+    rd_stream_room,
     rd_data,
     rd_data_last,
     rd_bmi_open,
@@ -48,6 +49,7 @@ module hw_job_rd (
   input wire [HW_CLIENTS*HW_SLOT_W-1:0] rd_req_slot;
   output wire [HW_CLIENTS-1:0] rd_data_valid;
   input wire [HW_CLIENTS-1:0] rd_data_ready;
+  input wire rd_stream_room;
   output wire [HW_DATA_W-1:0] rd_data;
   output wire rd_data_last;
 
@@ -90,7 +92,7 @@ module hw_job_rd (
   localparam CLIENT_FIFO_DEPTH = 16;
   localparam CLIENT_FIFO_W = 4;
   localparam AR_FIFO_W = HW_ID_W + HW_ALIGN_ADDR_W + 4;
-  localparam OUTQ_DEPTH = 6;
+  localparam OUTQ_DEPTH = HW_RD_SKID;
   localparam OUTQ_DEPTH_W = 3;
   localparam OUTQ_W = HW_DATA_W + HW_CLIENT_W + HW_SLOT_W + 1;
   localparam PIPE_CNT_W = 4;
@@ -450,9 +452,10 @@ module hw_job_rd (
   generate
     for (g = 0; g < HW_CLIENTS; g = g + 1) begin : g_del
       wire [LAND_W-1:0] head = rd_del_land[g*LAND_W+:LAND_W];
+      wire room = (g != HW_CLIENT_STREAM) || rd_stream_room;
       assign rd_del_dead[g] = rd_del_valid[g] && rd_lnd_dead_q[head];
       assign rd_del_elig[g] = rd_del_valid[g] && !rd_lnd_dead_q[head] &&
-          (rd_lnd_arrived_q[head] > rd_del_beat_q[g]) && rd_data_ready[g] && rd_sel_open;
+          (rd_lnd_arrived_q[head] > rd_del_beat_q[g]) && rd_data_ready[g] && room && rd_sel_open;
     end
   endgenerate
 
