@@ -1,0 +1,43 @@
+SYN_DIR := $(dir $(abspath $(lastword $(MAKEFILE_LIST))))
+RTL_DIR := $(abspath $(SYN_DIR)/../rtl)
+
+TOP ?= hw_orc
+PARAMS ?=
+FILE_LIST = $(RTL_DIR)/hw_orc.f
+
+export PLATFORM = asap7
+export DESIGN_NAME = $(TOP)
+export VERILOG_TOP_PARAMS = $(subst =, ,$(PARAMS))
+export SDC_FILE = $(SYN_DIR)/constraint.sdc
+
+# sources
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_SLANG_ARGS = -F $(FILE_LIST)
+export VERILOG_FILES = $(sort $(wildcard $(RTL_DIR)/lib/macros/*.v))
+
+# synthesis
+export SYNTH_ARGS = -noabc
+export SYNTH_HIERARCHICAL = 1
+export SYNTH_OPT_HIER = 1
+export ADDER_MAP_FILE :=
+
+# The FIFOs and register arrays outside the RAM wrappers are flops by design, and a few pass
+# 4,096 bits. The wrappers build every array of 4,096 bits and above from macros.
+export SYNTH_MEMORY_MAX_BITS = 8192
+
+# corners
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# macros
+MACROS = fakeram7_256x256 fakeram7_128x64 fakeram7_256x32 fakeram7_64x28 fakeram7_2048x39 \
+         fakeregfile_64x64 fakeregfile_32x46 fakeregfile_128x64
+export ADDITIONAL_LEFS = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY = fake.*
+
+# timing report after synthesis
+export POST_SYNTH_TCL = $(SYN_DIR)/timing.tcl

@@ -1,0 +1,124 @@
+# Headwater-ORC
+
+Headwater-ORC is a column-scan offload engine for ORC integer streams, for the controller
+of a computational-storage SSD. Software places a descriptor in an on-chip ring. The block
+reads the stream over one 512-bit AXI4 manager port, removes the ORC compression framing,
+decodes the RLEv2 runs 16 values per cycle, packs the values at the job's output width,
+writes them to the output window and finishes each job with a 64-byte completion record.
+A bad stream ends its own job with an error code and offset. The RTL is Verilog-2005 for
+one clock of 333 MHz on ASAP7.
+
+```
+ AXI4-Lite ──> hw_job: registers, 16-slot ring, fetch and check, job table, records
+                 │ job start                       ▲ errors, busy, kill
+                 ▼                                 │
+ AXI4 rd <──> hw_job read streamer (16 KiB landing buffer, 16 bursts in flight)
+                 │
+               hw_chk: chunk headers ──stored bodies──> hw_stg <──lines── hw_inf (8 engines)
+                 │ compressed chunks ─────────────────────────────────────────^
+                                                          │ in-order byte stream per job
+                                                          ▼
+                                                       hw_hdr: run headers, varints,
+                                                       unpack 16 lanes, run buffer
+                                                          ▼
+                                                       hw_dec: short repeat, direct,
+                                                       delta tree, width and count checks
+                                                          ▼
+                                                       hw_flt: packer into 512-bit beats
+                                                          ▼
+ AXI4 wr <─── hw_job writers: output (32-beat bursts), bitmap (8-beat bursts), records
+```
+
+## Documents
+
+- `doc/interface.rst`: ports, registers, ring, descriptor, record, error codes, aborts,
+  reset. Verification works from this document.
+- `doc/architecture.rst`: units and the interfaces between them.
+- `doc/verification.rst`: test plan and cover points.
+- `doc/design_review.rst`: the review of the plan and what covers each finding.
+- `sw/hw_orc_regs.h`: register and descriptor definitions for software.
+
+## Build and test
+
+The tools are Verilator 5, slang, Yosys with `read_slang`, Verible, Python 3.11 with
+cocotb 2.1 and cocotbext-axi 0.1.28. `.ci/run` installs the Python packages and runs the
+test command:
+
+```
+make lint elab test
+```
+
+| Target | What it does |
+| --- | --- |
+| `make lint` | Verilator `-Wall` and slang on each shipped build, Verible format check |
+| `make elab` | Yosys elaboration of each build, no latch, loop, undriven or multiply driven net |
+| `make test` | model self-tests, unit testbenches (hw_stg, hw_hdr), top-level cocotb regression |
+| `make rate` | decoder throughput under the target conditions |
+| `make mutants` | planted-fault runs of `dv/mutants/mutants.tsv` |
+| `make synth` | Yosys and timing at 3.0 ns through the OpenROAD flow at ASAP7 (outside CI) |
+
+## Features
+
+- AXI4-Lite registers, 16-slot on-chip descriptor ring with ring ownership up to the
+  record, descriptor check, four jobs in flight, records in submission order, abort of one
+  job, of a queued descriptor or of all jobs, interrupt with status, enable and clear.
+- Read streamer with a 16 KiB landing buffer, 16 reads in flight and class shares; output
+  writer with 32-beat bursts, bitmap writer with 8-beat bursts, record writer; every window
+  checked before the request; read and write response errors end their own job.
+- Codec none and zlib chunk framing. Stored bodies through the bypass at 64 bytes per
+  cycle, compressed chunks on eight raw-Deflate engines (stored, fixed and dynamic blocks,
+  zlib's accept and reject rules).
+- Staging buffer of 256 KiB in 1 KiB pages with Hsiao SECDED, per-chunk page lists, order
+  queue, head reserve and a 32-page cap for producers behind the head.
+- RLEv2 short repeat, direct, delta and patched base with patches applied in hardware,
+  16 values per cycle, width and count checks.
+- Filter modes none, predicate (two-sided, signed or unsigned), bitmap and predicate AND
+  bitmap, selection and refined bitmaps, order-preserving compactor, packer at 8, 16, 32
+  and 64 bits.
+- Build options ``INF_ENABLE`` and ``FLT_ENABLE``; all four builds lint and elaborate.
+
+## Measured results
+
+Cycle counts come from simulation with the memory model at 150 cycles of read latency and
+150 cycles of write-response latency.
+
+| Figure | Target | Measured | Make target |
+| --- | --- | --- | --- |
+| direct runs, 32-bit output | >= 0.9 beats/cycle | 0.970 | `make rate` |
+| direct runs, 64-bit output | >= 0.9 beats/cycle | 0.984 | `make rate` |
+| delta runs, 32-bit output | >= 0.9 beats/cycle | 0.942 | `make rate` |
+| delta runs, 64-bit output | >= 0.9 beats/cycle | 0.970 | `make rate` |
+| patched-base runs, 32-bit output | >= 0.9 beats/cycle | 0.914 | `make rate` |
+| patched-base runs, 64-bit output | >= 0.9 beats/cycle | 0.970 | `make rate` |
+| predicate, every row selected, 32 / 64-bit | reported | 0.970 / 0.984 | `make rate` |
+| short repeats, 8, 16, 32-bit output | >= 1 run/cycle | 1.000 | `make rate` |
+| short repeats, 64-bit output | port limit 0.955 | 0.955 | `make rate` |
+| inflate, eight engines, 16 KiB chunks, zlib level 6 | >= 6 bytes/cycle | 8.86 (ratio 1.7) | `make -C dv/unit/inf rate` |
+| failed job's record after detection | <= 4,000 cycles | 182 | `make rate` |
+| abort-all to idle | <= 4,000 cycles | 588 | `make rate` |
+| one inflate engine at 3.0 ns, slow corner | slack >= 0 | met, worst path +681 ps | `make -C syn unit TOP=hw_inf_engine` |
+
+## Known issues
+
+- `make synth` on the full design has not finished a run yet, so there is no full-design
+  cell count or worst-path list. Only one inflate engine has been synthesized and timed
+  (`make -C syn unit TOP=hw_inf_engine`, met at 3.0 ns). Paths not yet timed that are
+  expected to be tight: the unregistered ready chains through hw_dec's output queue and
+  through hw_flt's select, compactor and packer stages.
+- `make pnr` (placement and routing at both corners, gate-level simulation from X) has
+  not been built or run.
+- The coverage target (90% of lines and branches with the test plan's cover points) has
+  not been built, so CI does not measure coverage.
+- Only the main build (both options on) runs the whole top-level regression. The build
+  without the filter runs the register, capability and descriptor-check tests, and the
+  build without inflate runs those plus chunk headers, two random profiles and reset in
+  mid-traffic. The build with neither option is linted and elaborated but not simulated.
+- `rtl/inf/hw_inf_decode.v` (about 880 lines) and `rtl/job/hw_job_rd.v` (about 620 lines)
+  are past the 600-line split guideline.
+- In zlib jobs the chunk walker reads at most 32 beats past the next known header, so a
+  stored chunk inside a zlib stream waits one read latency at its start. Codec none is not
+  affected. Each chunk header costs about 6 cycles.
+- Pages of a killed job are freed only when its dead entries reach the head of the order
+  queue. Recovery stays within its target (182 cycles measured).
+- A patched-base run costs 35 cycles in hw_hdr (the budget's limit, one above its 34-cycle
+  aim); end to end the patched rate is 0.914 beats per cycle at 32-bit output.
