@@ -18,7 +18,7 @@ RATE_MODULE = test_rate
 # module.test for every cocotb test found in the modules
 list_tests = $(foreach m,$(1),$(addprefix $(m).,$(shell sed -n 's/^async def \(test_[a-z0-9_]*\).*/\1/p' $(TB_DIR)/$(m).py)))
 
-# per-build settings: main build, the build without the filter and the build without inflate
+# per-build settings: main build, the builds without the filter, without inflate and without both
 VARIANT ?= main
 VARIANT_INF = $(INF_ENABLE)
 VARIANT_FLT = $(FLT_ENABLE)
@@ -27,6 +27,10 @@ ifeq ($(VARIANT),noflt)
 endif
 ifeq ($(VARIANT),noinf)
   VARIANT_INF = 0
+endif
+ifeq ($(VARIANT),none)
+  VARIANT_INF = 0
+  VARIANT_FLT = 0
 endif
 SIM_DIR = $(BUILD_DIR)/sim_$(VARIANT)
 
@@ -61,21 +65,25 @@ sim-build: $(SIM_BUILD)/Vtop
 else
 
 MAIN_TESTS := $(call list_tests,$(TEST_MODULES))
-NOFLT_TESTS := $(call list_tests,test_build) test_filter_modes.test_filter_modes_by_build
+NOFLT_TESTS := $(call list_tests,test_build) test_filter_modes.test_filter_modes_by_build \
+  test_random.test_random_plain test_abort.test_reset_mid_traffic
 NOINF_TESTS := $(call list_tests,test_build) test_stream.test_doc_chunk_headers test_random.test_random_plain \
   test_random.test_random_zlib test_abort.test_reset_mid_traffic
+NONE_TESTS := $(call list_tests,test_build) test_stream.test_doc_chunk_headers test_random.test_random_plain \
+  test_abort.test_reset_mid_traffic
 RATE_TESTS := $(call list_tests,$(RATE_MODULE)) test_abort_all.test_abort_all_idle_rate \
   test_abort_all.test_recovery_rate
 SUB = $(MAKE) --no-print-directory -f $(TB_DIR)/Makefile ORC_SIM=1 BUILD_DIR=$(BUILD_DIR) RTL_DIR=$(RTL_DIR)
 
-.PHONY: test rate build build-main build-noflt build-noinf mutant-build mutant-run clean
+.PHONY: test rate build build-main build-noflt build-noinf build-none mutant-build mutant-run clean
 
 test: build
 	@rm -rf $(BUILD_DIR)/results && mkdir -p $(BUILD_DIR)/results
 	@$(MAKE) --no-print-directory -k -j$(JOBS) $(addprefix run-main+,$(MAIN_TESTS)) \
-	  $(addprefix run-noflt+,$(NOFLT_TESTS)) $(addprefix run-noinf+,$(NOINF_TESTS)) || true
+	  $(addprefix run-noflt+,$(NOFLT_TESTS)) $(addprefix run-noinf+,$(NOINF_TESTS)) \
+	  $(addprefix run-none+,$(NONE_TESTS)) || true
 	@$(PYTHON) $(TB_DIR)/summary.py $(BUILD_DIR)/results $(addprefix main.,$(MAIN_TESTS)) \
-	  $(addprefix noflt.,$(NOFLT_TESTS)) $(addprefix noinf.,$(NOINF_TESTS))
+	  $(addprefix noflt.,$(NOFLT_TESTS)) $(addprefix noinf.,$(NOINF_TESTS)) $(addprefix none.,$(NONE_TESTS))
 
 rate:
 	@$(MAKE) --no-print-directory -j$(JOBS) build-main
@@ -85,7 +93,7 @@ rate:
 	@$(PYTHON) $(TB_DIR)/summary.py $(BUILD_DIR)/results $(addprefix main.,$(RATE_TESTS))
 
 build:
-	@$(MAKE) --no-print-directory -j$(JOBS) build-main build-noflt build-noinf
+	@$(MAKE) --no-print-directory -j$(JOBS) build-main build-noflt build-noinf build-none
 
 build-main:
 	@$(SUB) VARIANT=main sim-build
@@ -95,6 +103,9 @@ build-noflt:
 
 build-noinf:
 	@$(SUB) VARIANT=noinf sim-build
+
+build-none:
+	@$(SUB) VARIANT=none sim-build
 
 # one simulation per test, seeded from its name
 run-%:
