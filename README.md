@@ -109,10 +109,10 @@ Cycle counts come from simulation with the memory model at 150 cycles of read la
   not been built or run.
 - The coverage target (90% of lines and branches with the test plan's cover points) has
   not been built, so CI does not measure coverage.
-- Only the main build (both options on) runs the whole top-level regression. The build
-  without the filter runs the register, capability and descriptor-check tests, and the
-  build without inflate runs those plus chunk headers, two random profiles and reset in
-  mid-traffic. The build with neither option is linted and elaborated but not simulated.
+- Only the main build (both options on) runs the whole top-level regression. The other
+  three builds run their own subset: the register, capability and descriptor-check tests,
+  a random profile and reset in mid-traffic, plus the filter-mode rejection (without the
+  filter) and the chunk-header and zlib tests (without inflate).
 - `rtl/inf/hw_inf_decode.v` (about 880 lines) and `rtl/job/hw_job_rd.v` (about 620 lines)
   are past the 600-line split guideline.
 - In zlib jobs the chunk walker reads at most 32 beats past the next known header, so a
