@@ -322,7 +322,7 @@ def test_unsigned_predicate_compares_unsigned():
     assert expected.output == le([MASK64, 1 << 63], 8)
 
 
-def test_helper_outcomes():
+def test_injected_outcomes():
     assert aborted().matches(Record(Status.ABORTED).pack(2))
     assert bus_error(Err.BUS_READ).matches(Record(Status.ERROR, Err.BUS_READ).pack(2))
     assert not aborted().matches(Record(Status.ABORTED, values=1).pack(2))

@@ -1,5 +1,5 @@
 UNIT_DIR := $(patsubst %/,%,$(dir $(abspath $(lastword $(MAKEFILE_LIST)))))
-BUILD_DIR ?= $(abspath $(UNIT_DIR)/../../../../build/hdr)
+BUILD_DIR ?= $(abspath $(UNIT_DIR)/../../../build/unit_hdr)
 RTL_DIR ?= $(abspath $(UNIT_DIR)/../../../rtl)
 SVA_DIR ?= $(abspath $(UNIT_DIR)/../../sva)
 PYTHON ?= python3

@@ -1,6 +1,6 @@
 UNIT_DIR := $(patsubst %/,%,$(dir $(abspath $(lastword $(MAKEFILE_LIST)))))
 REPO_DIR := $(abspath $(UNIT_DIR)/../../..)
-BUILD_DIR ?= /work/build/inf_ver
+BUILD_DIR ?= $(abspath $(UNIT_DIR)/../../../build/unit_inf)
 RTL_DIR ?= $(REPO_DIR)/rtl
 SVA_DIR ?= $(REPO_DIR)/dv/sva
 PYTHON ?= python3
