@@ -41,19 +41,20 @@ one clock of 333 MHz on ASAP7.
 ## Build and test
 
 The tools are Verilator 5, slang, Yosys with `read_slang`, Verible, Python 3.11 with
-cocotb 2.1 and cocotbext-axi 0.1.28. `.ci/run` installs the Python packages and runs the
-test command:
+cocotb 2.1 and cocotbext-axi 0.1.28, and SymbiYosys. `.ci/run` installs the Python
+packages and runs the test command:
 
 ```
-make lint elab test
+make lint elab test formal mutants
 ```
 
 | Target | What it does |
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on each shipped build, Verible format check |
 | `make elab` | Yosys elaboration of each build, no latch, loop, undriven or multiply driven net |
-| `make test` | model self-tests, unit testbenches (hw_stg, hw_hdr), top-level cocotb regression |
-| `make rate` | decoder throughput under the target conditions |
+| `make test` | model self-tests, unit testbenches (hw_stg, hw_hdr, hw_inf), top-level cocotb regression in four builds |
+| `make formal` | SymbiYosys proof of staging page ownership at four pages, two engines, two jobs |
+| `make rate` | decoder, recovery and abort-all figures under the target conditions |
 | `make mutants` | planted-fault runs of `dv/mutants/mutants.tsv` |
 | `make synth` | Yosys and timing at 3.0 ns through the OpenROAD flow at ASAP7 (outside CI) |
 
