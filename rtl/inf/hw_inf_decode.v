@@ -698,6 +698,9 @@ module hw_inf_decode (
       dc_stored_left_q <= 16'd0;
       dc_dist_mode_q <= 1'b0;
       dc_long_q <= LONG_IDLE;
+      cw_start_q <= 9'd0;
+      cw_copy_q <= 8'd0;
+      cw_len_q <= 4'd0;
       dc_room_q <= 1'b0;
       dc_produced_q <= {OUT_W{1'b0}};
       dc_match_len_q <= 9'd0;

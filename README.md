@@ -98,14 +98,41 @@ Cycle counts come from simulation with the memory model at 150 cycles of read la
 | failed job's record after detection | <= 4,000 cycles | 182 | `make rate` |
 | abort-all to idle | <= 4,000 cycles | 588 | `make rate` |
 | one inflate engine at 3.0 ns, slow corner | slack >= 0 | met, worst path +681 ps | `make -C syn unit TOP=hw_inf_engine` |
+| full design at 3.0 ns, slow corner, logic paths | slack >= 0 | met, worst +780 ps (reset-wiring miss fixed, not re-run) | `make synth` |
+
+## Synthesis
+
+Full design at the default parameters, hierarchical synthesis through the OpenROAD flow at
+ASAP7 (`make synth`). Arrays of 4,096 bits or more map to the platform's fakeram and
+fakeregfile macros through the RAM wrappers.
+
+| Unit | Cells | Macros |
+| --- | --- | --- |
+| hw_job | 105,744 | 101 |
+| hw_chk | 60,685 | 0 |
+| hw_inf | 644,513 | 200 |
+| hw_stg | 135,123 | 40 |
+| hw_hdr | 140,372 | 16 |
+| hw_dec | 273,313 | 24 |
+| hw_flt | 93,554 | 12 |
+| top level | 137 | 0 |
+| total | 1,453,441 | 393 |
+
+The flow's memory limit is raised to 8,192 bits in `syn/config.mk`, because three flop
+arrays outside the RAM wrappers are above 4,096 bits: the chunk walker's line FIFO, the
+staging output line FIFO and the read streamer's gather register.
 
 ## Known issues
 
-- `make synth` on the full design has not finished a run yet, so there is no full-design
-  cell count or worst-path list. Only one inflate engine has been synthesized and timed
-  (`make -C syn unit TOP=hw_inf_engine`, met at 3.0 ns). Paths not yet timed that are
-  expected to be tight: the unregistered ready chains through hw_dec's output queue and
-  through hw_flt's select, compactor and packer stages.
+- The one full-design `make synth` run (ASAP7, 3.0 ns, slow corner, data pins only) was
+  made before a reset fix in `hw_inf_decode.v` and has not been repeated (it takes about
+  80 minutes). It failed 168 endpoints at WNS -186,937 ps, all of them three registers of
+  the inflate decoder (`cw_start_q`, `cw_copy_q`, `cw_len_q`) that sat in an
+  asynchronous-reset block without a reset value, so the unbuffered reset net became
+  their load enable. They now have reset values. Every logic path met timing, the worst
+  at +780 ps (the `job_kill` chain from the job table through hw_flt into hw_dec's output
+  queue). Expected to be tight after placement: the `job_kill` chains that cross two or
+  three units, and high-fanout nets such as the write-buffer address to its 21 macros.
 - `make pnr` (placement and routing at both corners, gate-level simulation from X) has
   not been built or run.
 - The coverage target (90% of lines and branches with the test plan's cover points) has
