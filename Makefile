@@ -8,6 +8,7 @@ export TMPDIR ?= /tmp
 PARAMS = inf=$${b\#inf}; inf=$${inf%%_*}; flt=$${b\#\#*flt}; params="-GINF_ENABLE=$$inf -GFLT_ENABLE=$$flt"
 
 RTL_FILES = $(shell find rtl -name '*.v' | sort)
+UNITS = hw_job hw_chk hw_inf hw_stg hw_hdr hw_dec hw_flt
 SVA_FILES = $(wildcard dv/sva/*.sv)
 
 .PHONY: all lint lint-verilator lint-slang lint-format elab test test-model test-unit test-top rate mutants mutants-draw synth clean
@@ -42,6 +43,11 @@ elab:
 	@for b in $(BUILDS); do \
 	  $(PARAMS); echo "yosys elab $$b"; \
 	  yosys -q -l $(BUILD_DIR)/elab/$$b.log -p "read_slang -F rtl/hw_orc.f $(wildcard rtl/lib/macros/*.v) --top hw_orc $$params; script scripts/elab.ys" >/dev/null || exit 1; \
+	done
+	@for u in $(UNITS); do \
+	  echo "yosys boundary $$u"; \
+	  yosys -q -l $(BUILD_DIR)/elab/boundary_$$u.log -p "read_slang -F rtl/hw_orc.f $(wildcard rtl/lib/macros/*.v) --top $$u; script scripts/boundary.ys" >/dev/null || \
+	    { echo "$$u: an input reaches an output through logic, see $(BUILD_DIR)/elab/boundary_$$u.log"; exit 1; }; \
 	done
 
 test: test-model test-unit test-top

@@ -86,18 +86,58 @@ def print_cells(modules):
     units = {}
     for child, count in modules[top]["children"].items():
         cells, macros = totals(modules, child, memo)
-        unit = units.setdefault(unit_of(child), [0, 0])
+        unit = units.setdefault(unit_of(child), [0, 0, {}])
         unit[0] += count * cells
         unit[1] += count * macros
+        for grandchild, number in modules[child]["children"].items():
+            sub_cells, _ = totals(modules, grandchild, memo)
+            name = grandchild.partition("$")[0]
+            unit[2][name] = unit[2].get(name, 0) + count * number * sub_cells
 
     print(f"cells per unit ({top})")
-    print(f"  {'unit':<16} {'instance':<14} {'cells':>9} {'macros':>7}")
-    for (unit, instance), (cells, macros) in sorted(units.items()):
-        print(f"  {unit:<16} {instance:<14} {cells:>9} {macros:>7}")
+    print(f"  {'unit':<16} {'instance':<14} {'cells':>9} {'macros':>7}  largest submodules")
+    for (unit, instance), (cells, macros, subs) in sorted(units.items()):
+        largest = sorted(subs.items(), key=lambda item: -item[1])[:3]
+        named = ", ".join(f"{name} {count}" for name, count in largest) or "-"
+        print(f"  {unit:<16} {instance:<14} {cells:>9} {macros:>7}  {named}")
     own_macros = sum(n for cell, n in modules[top]["types"].items() if cell.startswith("fake"))
     print(f"  {top:<16} {'(top level)':<14} {modules[top]['cells']:>9} {own_macros:>7}")
     cells, macros = totals(modules, top, memo)
     print(f"  {'total':<16} {'':<14} {cells:>9} {macros:>7}")
+
+
+def unit_of_pin(pin):
+    # leading generate scopes are dropped, a unit instance u_name stands for hw_name
+    names = [name for name in re.split(r"[/.]", pin) if not name.startswith("g_")]
+    if len(pin.split("/")) < 2:
+        return "(port)"
+    if len(names) < 3:
+        return "(top level)"
+    return "hw_" + names[0].removeprefix("u_")
+
+
+def print_endpoints(path):
+    worst = {}
+    count = 0
+    for line in read_text(path).splitlines():
+        entry = re.match(r"^(\S+) \(.*\)\s+(-?[\d.]+)\s+(-?[\d.]+)\s+(-?[\d.]+) \((MET|VIOLATED)\)$", line)
+        if not entry:
+            entry = re.match(r"^(\S+) \((?:output|input)\)\s+(-?[\d.]+)\s+(-?[\d.]+)\s+(-?[\d.]+) \((MET|VIOLATED)\)$", line)
+        if not entry:
+            if re.match(r"^\S+ \(", line) and "Slack" not in line:
+                fail(f"unparsed endpoint line: {line}")
+            continue
+        count += 1
+        unit = unit_of_pin(entry.group(1))
+        slack = float(entry.group(4))
+        if unit not in worst or slack < worst[unit][0]:
+            worst[unit] = (slack, entry.group(1))
+    if not count:
+        fail(f"no endpoints in {path}")
+    print()
+    print(f"worst setup slack per unit at the slow corner ({count} endpoints)")
+    for unit, (slack, pin) in sorted(worst.items()):
+        print(f"  {unit:<16} {slack:>9.1f}  {pin}")
 
 
 def read_paths(text):
@@ -156,6 +196,7 @@ def main():
 
     print_cells(read_stat(args.reports / "synth_stat.txt"))
     print_timing(args.reports / "synth_timing.rpt")
+    print_endpoints(args.reports / "synth_endpoints.rpt")
 
 
 if __name__ == "__main__":

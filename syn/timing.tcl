@@ -11,3 +11,9 @@ report_tns -max -digits 1 >> $timing_report
 report_worst_slack -max -digits 1 >> $timing_report
 report_checks -path_delay max -scenes WC -group_path_count 1000 -endpoint_path_count 1 \
   -fields {fanout} -digits 1 >> $timing_report
+
+# one line per endpoint, so that report.py can give the worst slack of every unit
+set endpoint_report $::env(REPORTS_DIR)/synth_endpoints.rpt
+puts "Writing $endpoint_report"
+report_checks -path_delay max -scenes WC -group_path_count 10000000 -endpoint_path_count 1 \
+  -format end -digits 1 > $endpoint_report
