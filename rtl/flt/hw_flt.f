@@ -1,3 +1,4 @@
+hw_flt_slice.v
 hw_flt_pack.v
 hw_flt_sel.v
 hw_flt_bmi.v

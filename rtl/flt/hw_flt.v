@@ -98,22 +98,63 @@ module hw_flt #(
   output wire bb_eoj;
 
 
-  localparam HELD_W = 2;
+  localparam LANES_W = HW_LANES * HW_VALUE_W;
 
-  // output queue fields
+  // input slice fields
+  localparam TOKEN_DATA_LSB = 0;
+  localparam TOKEN_COUNT_LSB = TOKEN_DATA_LSB + LANES_W;
+  localparam TOKEN_ROW_LSB = TOKEN_COUNT_LSB + HW_LANE_CNT_W;
+  localparam TOKEN_EOJ_BIT = TOKEN_ROW_LSB + HW_COUNT_W;
+  localparam TOKEN_W = TOKEN_EOJ_BIT + 1;
+
+  // output slice fields
   localparam BEAT_DATA_LSB = 0;
   localparam BEAT_BYTES_LSB = BEAT_DATA_LSB + HW_DATA_W;
   localparam BEAT_VALUES_LSB = BEAT_BYTES_LSB + 7;
   localparam BEAT_ROWS_LSB = BEAT_VALUES_LSB + HW_COUNT_W;
-  localparam BEAT_SLOT_LSB = BEAT_ROWS_LSB + HW_COUNT_W;
-  localparam BEAT_EOJ_BIT = BEAT_SLOT_LSB + HW_SLOT_W;
+  localparam BEAT_EOJ_BIT = BEAT_ROWS_LSB + HW_COUNT_W;
   localparam BEAT_W = BEAT_EOJ_BIT + 1;
-  localparam BEAT_DEPTH = 2;
+
+  // input slice, a killed job's tokens are not taken in
+  wire token_offer;
+  wire token_valid;
+  wire token_ready;
+  wire [TOKEN_W-1:0] token_out;
+  wire [LANES_W-1:0] token_data;
+  wire [HW_LANE_CNT_W-1:0] token_count;
+  wire [HW_COUNT_W-1:0] token_row;
+  wire [HW_SLOT_W-1:0] token_slot;
+  wire token_eoj;
+  wire [HW_SLOTS-1:0] token_busy;
+
+  assign token_offer = dv_valid && !job_kill[dv_slot];
+
+  hw_flt_slice #(
+      .WIDTH(TOKEN_W)
+  ) u_token (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .job_kill  (job_kill),
+      .in_valid  (token_offer),
+      .in_ready  (dv_ready),
+      .in_data   ({dv_eoj, dv_row, dv_count, dv_data}),
+      .in_slot   (dv_slot),
+      .out_valid (token_valid),
+      .out_ready (token_ready),
+      .out_data  (token_out),
+      .out_slot  (token_slot),
+      .slice_busy(token_busy)
+  );
+
+  assign token_data  = token_out[TOKEN_DATA_LSB+:LANES_W];
+  assign token_count = token_out[TOKEN_COUNT_LSB+:HW_LANE_CNT_W];
+  assign token_row   = token_out[TOKEN_ROW_LSB+:HW_COUNT_W];
+  assign token_eoj   = token_out[TOKEN_EOJ_BIT];
 
   // packer input
   wire pk_valid;
   wire pk_ready;
-  wire [HW_LANES*HW_VALUE_W-1:0] pk_data;
+  wire [LANES_W-1:0] pk_data;
   wire [HW_LANE_CNT_W-1:0] pk_count;
   wire [HW_COUNT_W-1:0] pk_values;
   wire [HW_SLOT_W-1:0] pk_slot;
@@ -147,13 +188,13 @@ module hw_flt #(
       hw_flt_sel u_sel (
           .clk         (clk),
           .rst_n       (rst_n),
-          .dv_valid    (dv_valid),
-          .dv_ready    (dv_ready),
-          .dv_data     (dv_data),
-          .dv_count    (dv_count),
-          .dv_row      (dv_row),
-          .dv_slot     (dv_slot),
-          .dv_eoj      (dv_eoj),
+          .dv_valid    (token_valid),
+          .dv_ready    (token_ready),
+          .dv_data     (token_data),
+          .dv_count    (token_count),
+          .dv_row      (token_row),
+          .dv_slot     (token_slot),
+          .dv_eoj      (token_eoj),
           .job_signed  (job_signed),
           .job_mode    (job_mode),
           .job_op_a    (job_op_a),
@@ -301,13 +342,13 @@ module hw_flt #(
       assign bb_slot = {HW_SLOT_W{1'b0}};
       assign bb_eoj = 1'b0;
 
-      assign pk_valid = dv_valid && !job_kill[dv_slot];
-      assign dv_ready = pk_ready || job_kill[dv_slot];
-      assign pk_data = dv_data;
-      assign pk_count = dv_count;
-      assign pk_values = dv_row;
-      assign pk_slot = dv_slot;
-      assign pk_eoj = dv_eoj;
+      assign pk_valid = token_valid && !job_kill[token_slot];
+      assign token_ready = pk_ready;
+      assign pk_data = token_data;
+      assign pk_count = token_count;
+      assign pk_values = token_row;
+      assign pk_slot = token_slot;
+      assign pk_eoj = token_eoj;
       assign filter_busy = {HW_SLOTS{1'b0}};
     end
   endgenerate
@@ -346,67 +387,33 @@ module hw_flt #(
       .pack_busy(pack_busy)
   );
 
-  // output queue
-  wire [BEAT_W-1:0] beat_in;
-  wire beat_valid;
-  wire beat_ready;
-  wire [BEAT_W-1:0] beat_out;
-  wire [HW_SLOT_W-1:0] beat_slot;
-  wire beat_push;
-  wire beat_pop;
+  // output slice
+  wire [  BEAT_W-1:0] beat_out;
+  wire [HW_SLOTS-1:0] beat_busy;
 
-  assign beat_in = {bt_eoj, bt_slot, bt_rows, bt_values, bt_bytes, bt_data};
-
-  // occupancy is tracked per slot below, so the fifo count is left open
-  /* verilator lint_off PINCONNECTEMPTY */
-  hw_fifo #(
-      .WIDTH  (BEAT_W),
-      .DEPTH  (BEAT_DEPTH),
-      .DEPTH_W(1)
+  hw_flt_slice #(
+      .WIDTH(BEAT_W)
   ) u_beat (
       .clk       (clk),
       .rst_n     (rst_n),
-      .fifo_flush(1'b0),
+      .job_kill  (job_kill),
       .in_valid  (bt_valid),
       .in_ready  (bt_ready),
-      .in_data   (beat_in),
-      .out_valid (beat_valid),
-      .out_ready (beat_ready),
+      .in_data   ({bt_eoj, bt_rows, bt_values, bt_bytes, bt_data}),
+      .in_slot   (bt_slot),
+      .out_valid (ob_valid),
+      .out_ready (ob_ready),
       .out_data  (beat_out),
-      .fifo_count()
+      .out_slot  (ob_slot),
+      .slice_busy(beat_busy)
   );
-  /* verilator lint_on PINCONNECTEMPTY */
 
-  // a killed job's beats are discarded at the head
-  assign beat_slot = beat_out[BEAT_SLOT_LSB+:HW_SLOT_W];
-  assign beat_ready = ob_ready || job_kill[beat_slot];
-  assign beat_push = bt_valid && bt_ready;
-  assign beat_pop = beat_valid && beat_ready;
-
-  assign ob_valid = beat_valid && !job_kill[beat_slot];
   assign ob_data = beat_out[BEAT_DATA_LSB+:HW_DATA_W];
   assign ob_bytes = beat_out[BEAT_BYTES_LSB+:7];
-  assign ob_slot = beat_slot;
   assign ob_eoj = beat_out[BEAT_EOJ_BIT];
   assign ob_values = beat_out[BEAT_VALUES_LSB+:HW_COUNT_W];
   assign ob_rows = beat_out[BEAT_ROWS_LSB+:HW_COUNT_W];
 
-  genvar s;
-  generate
-    for (s = 0; s < HW_SLOTS; s = s + 1) begin : g_slot
-      reg [HELD_W-1:0] beat_held_q;
-
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          beat_held_q <= {HELD_W{1'b0}};
-        end else begin
-          beat_held_q <= beat_held_q + {{(HELD_W - 1) {1'b0}}, beat_push && (bt_slot == s)} -
-              {{(HELD_W - 1) {1'b0}}, beat_pop && (beat_slot == s)};
-        end
-      end
-
-      assign flt_busy[s] = filter_busy[s] || pack_busy[s] || (beat_held_q != {HELD_W{1'b0}});
-    end
-  endgenerate
+  assign flt_busy = token_busy | filter_busy | pack_busy | beat_busy;
 
 endmodule

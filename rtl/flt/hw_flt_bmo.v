@@ -29,15 +29,12 @@ module hw_flt_bmo (
   localparam BEAT_WORDS = HW_DATA_W / HW_VALUE_W;
   localparam LAST_WORD = BEAT_WORDS - 1;
   localparam FIELD_W = HW_VALUE_W + HW_LANES;
-  localparam HELD_W = 2;
 
-  // bitmap queue fields
+  // bitmap slice fields
   localparam BEAT_DATA_LSB = 0;
   localparam BEAT_BYTES_LSB = BEAT_DATA_LSB + HW_DATA_W;
-  localparam BEAT_SLOT_LSB = BEAT_BYTES_LSB + 7;
-  localparam BEAT_EOJ_BIT = BEAT_SLOT_LSB + HW_SLOT_W;
+  localparam BEAT_EOJ_BIT = BEAT_BYTES_LSB + 7;
   localparam BEAT_W = BEAT_EOJ_BIT + 1;
-  localparam BEAT_DEPTH = 2;
 
   input wire clk;
   input wire rst_n;
@@ -183,68 +180,40 @@ module hw_flt_bmo (
     end
   end
 
-  // bitmap queue
-  wire [BEAT_W-1:0] beat_in;
+  // bitmap slice
   wire [HW_DATA_W-1:0] push_data;
   wire [6:0] push_bytes;
-  wire beat_valid;
-  wire beat_ready;
   wire [BEAT_W-1:0] beat_out;
-  wire [HW_SLOT_W-1:0] beat_slot;
-  wire beat_push;
-  wire beat_pop;
+  wire [HW_SLOTS-1:0] beat_busy;
 
-  assign push_data = push_full ? acc_merged : push_partial ? acc_base : {HW_DATA_W{1'b0}};
+  assign push_data  = push_full ? acc_merged : push_partial ? acc_base : {HW_DATA_W{1'b0}};
   assign push_bytes = push_full ? HW_BEAT_BYTES[6:0] : push_partial ? fd_bytes_s1 : 7'd0;
-  assign beat_in = {push_eoj, fd_slot_s1, push_bytes, push_data};
 
-  // occupancy is tracked per slot below, so the fifo count is left open
-  /* verilator lint_off PINCONNECTEMPTY */
-  hw_fifo #(
-      .WIDTH  (BEAT_W),
-      .DEPTH  (BEAT_DEPTH),
-      .DEPTH_W(1)
+  hw_flt_slice #(
+      .WIDTH(BEAT_W)
   ) u_beat (
       .clk       (clk),
       .rst_n     (rst_n),
-      .fifo_flush(1'b0),
+      .job_kill  (job_kill),
       .in_valid  (push),
       .in_ready  (push_ready),
-      .in_data   (beat_in),
-      .out_valid (beat_valid),
-      .out_ready (beat_ready),
+      .in_data   ({push_eoj, push_bytes, push_data}),
+      .in_slot   (fd_slot_s1),
+      .out_valid (bb_valid),
+      .out_ready (bb_ready),
       .out_data  (beat_out),
-      .fifo_count()
+      .out_slot  (bb_slot),
+      .slice_busy(beat_busy)
   );
-  /* verilator lint_on PINCONNECTEMPTY */
 
-  // a killed job's beats are discarded at the head
-  assign beat_slot = beat_out[BEAT_SLOT_LSB+:HW_SLOT_W];
-  assign beat_ready = bb_ready || job_kill[beat_slot];
-  assign beat_push = push && push_ready;
-  assign beat_pop = beat_valid && beat_ready;
-
-  assign bb_valid = beat_valid && !job_kill[beat_slot];
-  assign bb_data = beat_out[BEAT_DATA_LSB+:HW_DATA_W];
+  assign bb_data  = beat_out[BEAT_DATA_LSB+:HW_DATA_W];
   assign bb_bytes = beat_out[BEAT_BYTES_LSB+:7];
-  assign bb_slot = beat_slot;
-  assign bb_eoj = beat_out[BEAT_EOJ_BIT];
+  assign bb_eoj   = beat_out[BEAT_EOJ_BIT];
 
   generate
-    for (s = 0; s < HW_SLOTS; s = s + 1) begin : g_slot
-      reg [HELD_W-1:0] beat_held_q;
-
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          beat_held_q <= {HELD_W{1'b0}};
-        end else begin
-          beat_held_q <= beat_held_q + {{(HELD_W - 1) {1'b0}}, beat_push && (fd_slot_s1 == s)} -
-              {{(HELD_W - 1) {1'b0}}, beat_pop && (beat_slot == s)};
-        end
-      end
-
+    for (s = 0; s < HW_SLOTS; s = s + 1) begin : g_busy
       assign bmo_busy[s] = (fd_valid_s1 && (fd_slot_s1 == s)) || (acc_live_q && (acc_slot_q == s)) ||
-          (beat_held_q != {HELD_W{1'b0}});
+          beat_busy[s];
     end
   endgenerate
 

@@ -28,6 +28,13 @@ module hw_flt_compact (
   localparam LANE_W = 4;
   localparam SHIFTS_W = HW_LANES * LANE_W;
 
+  // compacted slice fields
+  localparam PACKED_DATA_LSB = 0;
+  localparam PACKED_COUNT_LSB = PACKED_DATA_LSB + LANES_W;
+  localparam PACKED_ROW_LSB = PACKED_COUNT_LSB + HW_LANE_CNT_W;
+  localparam PACKED_EOJ_BIT = PACKED_ROW_LSB + HW_COUNT_W;
+  localparam PACKED_W = PACKED_EOJ_BIT + 1;
+
   input wire clk;
   input wire rst_n;
   input wire sl_valid;
@@ -249,56 +256,41 @@ module hw_flt_compact (
   wire level_unused = ^{hi_live_l4, hi_gap_l4};
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // stage 3, compacted token
-  reg hi_valid_s3;
-  reg [HW_SLOT_W-1:0] hi_slot_s3;
-  reg hi_eoj_s3;
-  reg [LANES_W-1:0] hi_data_s3;
-  reg [HW_LANE_CNT_W-1:0] hi_count_s3;
-  reg [HW_COUNT_W-1:0] hi_row_s3;
+  // stage 3, compacted token held in a slice
+  wire hi_offer;
+  wire hi_valid;
+  wire [PACKED_W-1:0] hi_out;
+  wire [HW_SLOTS-1:0] slice_busy;
 
-  wire hi_kill;
-  wire hi_fire;
-  wire hi_load;
+  assign hi_offer = lo_valid_s2 && !lo_kill;
 
-  assign hi_kill  = job_kill[hi_slot_s3];
-  assign hi_fire  = hi_valid_s3 && (hi_kill || pk_ready);
-  assign hi_ready = !hi_valid_s3 || hi_fire;
-  assign hi_load  = lo_fire && !lo_kill;
+  hw_flt_slice #(
+      .WIDTH(PACKED_W)
+  ) u_packed (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .job_kill  (job_kill),
+      .in_valid  (hi_offer),
+      .in_ready  (hi_ready),
+      .in_data   ({lo_eoj_s2, lo_row_s2, lo_count_s2, hi_data_l4}),
+      .in_slot   (lo_slot_s2),
+      .out_valid (hi_valid),
+      .out_ready (pk_ready),
+      .out_data  (hi_out),
+      .out_slot  (pk_slot),
+      .slice_busy(slice_busy)
+  );
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      hi_valid_s3 <= 1'b0;
-      hi_slot_s3  <= {HW_SLOT_W{1'b0}};
-      hi_eoj_s3   <= 1'b0;
-    end else if (hi_load) begin
-      hi_valid_s3 <= 1'b1;
-      hi_slot_s3  <= lo_slot_s2;
-      hi_eoj_s3   <= lo_eoj_s2;
-    end else if (hi_fire) begin
-      hi_valid_s3 <= 1'b0;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (hi_load) begin
-      hi_data_s3  <= hi_data_l4;
-      hi_count_s3 <= lo_count_s2;
-      hi_row_s3   <= lo_row_s2;
-    end
-  end
-
-  assign pk_valid  = hi_valid_s3 && !hi_kill;
-  assign pk_data   = hi_data_s3;
-  assign pk_count  = hi_count_s3;
-  assign pk_values = hi_row_s3;
-  assign pk_slot   = hi_slot_s3;
-  assign pk_eoj    = hi_eoj_s3;
+  assign pk_valid  = hi_valid && !job_kill[pk_slot];
+  assign pk_data   = hi_out[PACKED_DATA_LSB+:LANES_W];
+  assign pk_count  = hi_out[PACKED_COUNT_LSB+:HW_LANE_CNT_W];
+  assign pk_values = hi_out[PACKED_ROW_LSB+:HW_COUNT_W];
+  assign pk_eoj    = hi_out[PACKED_EOJ_BIT];
 
   generate
     for (s = 0; s < HW_SLOTS; s = s + 1) begin : g_busy
       assign compact_busy[s] = (sh_valid_s1 && (sh_slot_s1 == s)) ||
-          (lo_valid_s2 && (lo_slot_s2 == s)) || (hi_valid_s3 && (hi_slot_s3 == s));
+          (lo_valid_s2 && (lo_slot_s2 == s)) || slice_busy[s];
     end
   endgenerate
 

@@ -249,6 +249,7 @@ module hw_flt_pack (
   wire [FILL_W-1:0] acc_after;
   wire acc_accept;
   wire [SPAN_W-1:0] acc_shifted;
+  wire [HW_BEAT_BYTES-1:0] acc_waiting;
   wire [SPAN_W-1:0] acc_merged;
 
   assign acc_drop = (acc_fill_q != {FILL_W{1'b0}}) && job_kill[acc_slot_q];
@@ -268,10 +269,12 @@ module hw_flt_pack (
   assign acc_shifted = (push_full && bt_ready) ? (acc_data_q >> HW_DATA_W) : acc_data_q;
 
   // a token starts at its own offset, the bytes below it are still waiting in the accumulator
+  assign acc_waiting = ~({HW_BEAT_BYTES{1'b1}} << rt_offset_s2);
+
   generate
     for (i = 0; i < SPAN_BYTES; i = i + 1) begin : g_merge
       if (i < HW_BEAT_BYTES) begin : g_low
-        assign acc_merged[i*8+:8] = (rt_offset_s2 > i) ? acc_shifted[i*8+:8] : rt_data_s2[i*8+:8];
+        assign acc_merged[i*8+:8] = acc_waiting[i] ? acc_shifted[i*8+:8] : rt_data_s2[i*8+:8];
       end else begin : g_high
         assign acc_merged[i*8+:8] = rt_data_s2[i*8+:8];
       end

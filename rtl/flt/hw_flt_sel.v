@@ -50,6 +50,15 @@ module hw_flt_sel (
   localparam SPAN_W = 2 * HW_VALUE_W;
   localparam SIGN_BIT = HW_VALUE_W - 1;
 
+  // selection slice fields
+  localparam PICK_DATA_LSB = 0;
+  localparam PICK_SELECT_LSB = PICK_DATA_LSB + LANES_W;
+  localparam PICK_COUNT_LSB = PICK_SELECT_LSB + HW_LANES;
+  localparam PICK_ROW_LSB = PICK_COUNT_LSB + HW_LANE_CNT_W;
+  localparam PICK_EOJ_BIT = PICK_ROW_LSB + HW_COUNT_W;
+  localparam PICK_BMO_BIT = PICK_EOJ_BIT + 1;
+  localparam PICK_W = PICK_BMO_BIT + 1;
+
   input wire clk;
   input wire rst_n;
   input wire dv_valid;
@@ -90,33 +99,44 @@ module hw_flt_sel (
   genvar i;
   genvar s;
 
-  // stage 1, token and its job fields
-  reg in_valid_s1;
-  reg [HW_SLOT_W-1:0] in_slot_s1;
-  reg in_eoj_s1;
-  reg [LANES_W-1:0] in_data_s1;
-  reg [HW_LANE_CNT_W-1:0] in_count_s1;
-  reg [HW_COUNT_W-1:0] in_row_s1;
-  reg [2:0] in_mode_s1;
-  reg [2:0] in_op_a_s1;
-  reg [2:0] in_op_b_s1;
-  reg in_signed_s1;
-  reg [HW_VALUE_W-1:0] in_bound_a_s1;
-  reg [HW_VALUE_W-1:0] in_bound_b_s1;
-  reg in_bmo_s1;
-  reg in_straddle_s1;
-  reg in_ends_s1;
-
-  wire [BEAT_ROW_W:0] dv_row_end;
+  // stage 1 is the input slice, the job fields are looked up by its slot
+  wire in_valid_s1;
+  wire [HW_SLOT_W-1:0] in_slot_s1;
+  wire in_eoj_s1;
+  wire [LANES_W-1:0] in_data_s1;
+  wire [HW_LANE_CNT_W-1:0] in_count_s1;
+  wire [HW_COUNT_W-1:0] in_row_s1;
+  wire [2:0] in_mode_s1;
+  wire [2:0] in_op_a_s1;
+  wire [2:0] in_op_b_s1;
+  wire in_signed_s1;
+  wire [HW_VALUE_W-1:0] in_bound_a_s1;
+  wire [HW_VALUE_W-1:0] in_bound_b_s1;
+  wire in_bmo_s1;
+  wire [BEAT_ROW_W:0] in_row_end;
   wire in_kill;
   wire in_bitmap;
   wire in_fire;
-  wire in_load;
   wire in_pass;
   wire cmp_ready;
 
+  assign in_valid_s1 = dv_valid;
+  assign in_slot_s1 = dv_slot;
+  assign in_eoj_s1 = dv_eoj;
+  assign in_data_s1 = dv_data;
+  assign in_count_s1 = dv_count;
+  assign in_row_s1 = dv_row;
+  assign in_mode_s1 = job_mode[dv_slot*3+:3];
+  assign in_op_a_s1 = job_op_a[dv_slot*3+:3];
+  assign in_op_b_s1 = job_op_b[dv_slot*3+:3];
+  assign in_signed_s1 = job_signed[dv_slot];
+  assign in_bound_a_s1 = job_bound_a[dv_slot*HW_VALUE_W+:HW_VALUE_W];
+  assign in_bound_b_s1 = job_bound_b[dv_slot*HW_VALUE_W+:HW_VALUE_W];
+  assign in_bmo_s1 = job_bmo_en[dv_slot];
+
   // row position past the token within its bitmap beat
-  assign dv_row_end = {1'b0, dv_row[BEAT_ROW_W-1:0]} + {{(BEAT_ROW_W + 1 - HW_LANE_CNT_W) {1'b0}}, dv_count};
+  assign in_row_end = {1'b0, in_row_s1[BEAT_ROW_W-1:0]} +
+      {{(BEAT_ROW_W + 1 - HW_LANE_CNT_W) {1'b0}}, in_count_s1};
 
   assign in_kill = job_kill[in_slot_s1];
   assign in_bitmap = (in_mode_s1 == MODE_BITMAP) || (in_mode_s1 == MODE_PRED_BITMAP);
@@ -124,48 +144,14 @@ module hw_flt_sel (
       (in_count_s1 != {HW_LANE_CNT_W{1'b0}});
   assign bmi_slot = in_slot_s1;
   assign bmi_word = in_row_s1[WORD_ROW_W+:BEAT_WORD_W];
-  assign bmi_straddle = in_straddle_s1;
-  assign bmi_ends = in_ends_s1;
+  assign bmi_straddle = in_row_end[BEAT_ROW_W] && (|in_row_end[BEAT_ROW_W-1:0]);
+  assign bmi_ends = in_row_end[BEAT_ROW_W];
 
   assign in_fire = in_valid_s1 && (in_kill || (cmp_ready && (!bmi_ask || bmi_hit)));
   assign in_pass = in_fire && !in_kill;
   assign bmi_take = in_pass && bmi_ask;
   assign bmi_done = in_pass && in_eoj_s1;
-  assign dv_ready = !in_valid_s1 || in_fire;
-  assign in_load = dv_valid && dv_ready && !job_kill[dv_slot];
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      in_valid_s1 <= 1'b0;
-      in_slot_s1  <= {HW_SLOT_W{1'b0}};
-      in_eoj_s1   <= 1'b0;
-      in_count_s1 <= {HW_LANE_CNT_W{1'b0}};
-      in_mode_s1  <= MODE_NONE;
-    end else if (in_load) begin
-      in_valid_s1 <= 1'b1;
-      in_slot_s1  <= dv_slot;
-      in_eoj_s1   <= dv_eoj;
-      in_count_s1 <= dv_count;
-      in_mode_s1  <= job_mode[dv_slot*3+:3];
-    end else if (in_fire) begin
-      in_valid_s1 <= 1'b0;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (in_load) begin
-      in_data_s1     <= dv_data;
-      in_row_s1      <= dv_row;
-      in_op_a_s1     <= job_op_a[dv_slot*3+:3];
-      in_op_b_s1     <= job_op_b[dv_slot*3+:3];
-      in_signed_s1   <= job_signed[dv_slot];
-      in_bound_a_s1  <= job_bound_a[dv_slot*HW_VALUE_W+:HW_VALUE_W];
-      in_bound_b_s1  <= job_bound_b[dv_slot*HW_VALUE_W+:HW_VALUE_W];
-      in_bmo_s1      <= job_bmo_en[dv_slot];
-      in_straddle_s1 <= dv_row_end[BEAT_ROW_W] && (|dv_row_end[BEAT_ROW_W-1:0]);
-      in_ends_s1     <= dv_row_end[BEAT_ROW_W];
-    end
-  end
+  assign dv_ready = in_fire;
 
   // stage 2, compares on both sides
   reg cmp_valid_s2;
@@ -250,24 +236,16 @@ module hw_flt_sel (
     end
   end
 
-  // stage 3, operators, bitmap-in bits and the mode
-  reg sel_valid_s3;
-  reg [HW_SLOT_W-1:0] sel_slot_s3;
-  reg sel_eoj_s3;
-  reg [LANES_W-1:0] sel_data_s3;
-  reg [HW_LANES-1:0] sel_select_s3;
-  reg [HW_LANE_CNT_W-1:0] sel_count_s3;
-  reg [HW_COUNT_W-1:0] sel_row_s3;
-  reg sel_bmo_s3;
-
+  // stage 3, operators, bitmap-in bits and the mode, held in a slice
   reg [HW_LANES-1:0] hit_a;
   reg [HW_LANES-1:0] hit_b;
   reg [HW_LANES-1:0] select;
   wire [HW_LANES-1:0] active;
   wire [HW_LANES-1:0] marked;
-  wire sel_kill;
-  wire sel_fire;
-  wire sel_load;
+  wire sel_offer;
+  wire sel_valid;
+  wire [PICK_W-1:0] sel_out;
+  wire [HW_SLOTS-1:0] slice_busy;
 
   always @(*) begin
     case (cmp_op_a_s2)
@@ -294,13 +272,8 @@ module hw_flt_sel (
     end
   endgenerate
 
-  generate
-    for (i = 0; i < HW_LANES; i = i + 1) begin : g_marked
-      wire [WORD_ROW_W:0] bit_index = {1'b0, cmp_row_s2[WORD_ROW_W-1:0]} + i[WORD_ROW_W:0];
-
-      assign marked[i] = cmp_span_s2[bit_index];
-    end
-  endgenerate
+  // the token's bits start at its row within the first word of the span
+  assign marked = cmp_span_s2[{1'b0, cmp_row_s2[WORD_ROW_W-1:0]}+:HW_LANES];
 
   always @(*) begin
     case (cmp_mode_s2)
@@ -311,48 +284,37 @@ module hw_flt_sel (
     endcase
   end
 
-  assign sel_kill  = job_kill[sel_slot_s3];
-  assign sel_fire  = sel_valid_s3 && (sel_kill || sl_ready);
-  assign sel_ready = !sel_valid_s3 || sel_fire;
-  assign sel_load  = cmp_fire && !cmp_kill;
+  assign sel_offer = cmp_valid_s2 && !cmp_kill;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      sel_valid_s3 <= 1'b0;
-      sel_slot_s3  <= {HW_SLOT_W{1'b0}};
-      sel_eoj_s3   <= 1'b0;
-    end else if (sel_load) begin
-      sel_valid_s3 <= 1'b1;
-      sel_slot_s3  <= cmp_slot_s2;
-      sel_eoj_s3   <= cmp_eoj_s2;
-    end else if (sel_fire) begin
-      sel_valid_s3 <= 1'b0;
-    end
-  end
+  hw_flt_slice #(
+      .WIDTH(PICK_W)
+  ) u_pick (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .job_kill  (job_kill),
+      .in_valid  (sel_offer),
+      .in_ready  (sel_ready),
+      .in_data   ({cmp_bmo_s2, cmp_eoj_s2, cmp_row_s2, cmp_count_s2, select, cmp_data_s2}),
+      .in_slot   (cmp_slot_s2),
+      .out_valid (sel_valid),
+      .out_ready (sl_ready),
+      .out_data  (sel_out),
+      .out_slot  (sl_slot),
+      .slice_busy(slice_busy)
+  );
 
-  always @(posedge clk) begin
-    if (sel_load) begin
-      sel_data_s3   <= cmp_data_s2;
-      sel_select_s3 <= select;
-      sel_count_s3  <= cmp_count_s2;
-      sel_row_s3    <= cmp_row_s2;
-      sel_bmo_s3    <= cmp_bmo_s2;
-    end
-  end
-
-  assign sl_valid  = sel_valid_s3 && !sel_kill;
-  assign sl_data   = sel_data_s3;
-  assign sl_select = sel_select_s3;
-  assign sl_count  = sel_count_s3;
-  assign sl_row    = sel_row_s3;
-  assign sl_slot   = sel_slot_s3;
-  assign sl_eoj    = sel_eoj_s3;
-  assign sl_bmo    = sel_bmo_s3;
+  assign sl_valid  = sel_valid && !job_kill[sl_slot];
+  assign sl_data   = sel_out[PICK_DATA_LSB+:LANES_W];
+  assign sl_select = sel_out[PICK_SELECT_LSB+:HW_LANES];
+  assign sl_count  = sel_out[PICK_COUNT_LSB+:HW_LANE_CNT_W];
+  assign sl_row    = sel_out[PICK_ROW_LSB+:HW_COUNT_W];
+  assign sl_eoj    = sel_out[PICK_EOJ_BIT];
+  assign sl_bmo    = sel_out[PICK_BMO_BIT];
 
   generate
     for (s = 0; s < HW_SLOTS; s = s + 1) begin : g_busy
       assign sel_busy[s] = (in_valid_s1 && (in_slot_s1 == s)) ||
-          (cmp_valid_s2 && (cmp_slot_s2 == s)) || (sel_valid_s3 && (sel_slot_s3 == s));
+          (cmp_valid_s2 && (cmp_slot_s2 == s)) || slice_busy[s];
     end
   endgenerate
 
