@@ -206,7 +206,7 @@ bind hw_flt hw_flt_sva #(
     .bb_eoj       (bb_eoj),
     .acc_accept   (u_pack.acc_accept),
     .acc_after    (u_pack.acc_after),
-    .acc_offset   (u_pack.rt_offset_s2),
+    .acc_offset   (u_pack.rt_offset_s1),
     .acc_fill     (u_pack.acc_fill_q),
     .acc_partial  (u_pack.push_partial)
 );

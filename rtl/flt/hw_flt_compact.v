@@ -99,50 +99,6 @@ module hw_flt_compact (
 
   assign selected = HW_LANES[HW_LANE_CNT_W-1:0] - gap_l4[HW_LANES-1];
 
-  // stage 1, shift amounts
-  reg sh_valid_s1;
-  reg [HW_SLOT_W-1:0] sh_slot_s1;
-  reg sh_eoj_s1;
-  reg [LANES_W-1:0] sh_data_s1;
-  reg [HW_LANES-1:0] sh_live_s1;
-  reg [SHIFTS_W-1:0] sh_gap_s1;
-  reg [HW_LANE_CNT_W-1:0] sh_count_s1;
-  reg [HW_COUNT_W-1:0] sh_row_s1;
-
-  wire sh_kill;
-  wire sh_fire;
-  wire sh_load;
-  wire lo_ready;
-
-  assign sh_kill  = job_kill[sh_slot_s1];
-  assign sh_fire  = sh_valid_s1 && (sh_kill || lo_ready);
-  assign sl_ready = !sh_valid_s1 || sh_fire;
-  assign sh_load  = sl_valid && sl_ready;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      sh_valid_s1 <= 1'b0;
-      sh_slot_s1  <= {HW_SLOT_W{1'b0}};
-      sh_eoj_s1   <= 1'b0;
-    end else if (sh_load) begin
-      sh_valid_s1 <= 1'b1;
-      sh_slot_s1  <= sl_slot;
-      sh_eoj_s1   <= sl_eoj;
-    end else if (sh_fire) begin
-      sh_valid_s1 <= 1'b0;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (sh_load) begin
-      sh_data_s1  <= sl_data;
-      sh_live_s1  <= sl_select;
-      sh_gap_s1   <= gap_before;
-      sh_count_s1 <= selected;
-      sh_row_s1   <= sl_row;
-    end
-  end
-
   // Lanes move down by the bits of their shift amount, lowest bit first. Taken in this
   // order two selected lanes never land on one position, so each level is a 2:1 mux.
   wire [ LANES_W-1:0] lo_data_l1;
@@ -156,9 +112,9 @@ module hw_flt_compact (
       .DISTANCE(1),
       .BIT     (0)
   ) u_level_1 (
-      .level_data_in (sh_data_s1),
-      .level_live_in (sh_live_s1),
-      .level_gap_in  (sh_gap_s1),
+      .level_data_in (sl_data),
+      .level_live_in (sl_select),
+      .level_gap_in  (gap_before),
       .level_data_out(lo_data_l1),
       .level_live_out(lo_live_l1),
       .level_gap_out (lo_gap_l1)
@@ -176,47 +132,47 @@ module hw_flt_compact (
       .level_gap_out (lo_gap_l2)
   );
 
-  // stage 2, after the moves by one and two lanes
-  reg lo_valid_s2;
-  reg [HW_SLOT_W-1:0] lo_slot_s2;
-  reg lo_eoj_s2;
-  reg [LANES_W-1:0] lo_data_s2;
-  reg [HW_LANES-1:0] lo_live_s2;
-  reg [SHIFTS_W-1:0] lo_gap_s2;
-  reg [HW_LANE_CNT_W-1:0] lo_count_s2;
-  reg [HW_COUNT_W-1:0] lo_row_s2;
+  // stage 1, after the moves by one and two lanes
+  reg lo_valid_s1;
+  reg [HW_SLOT_W-1:0] lo_slot_s1;
+  reg lo_eoj_s1;
+  reg [LANES_W-1:0] lo_data_s1;
+  reg [HW_LANES-1:0] lo_live_s1;
+  reg [SHIFTS_W-1:0] lo_gap_s1;
+  reg [HW_LANE_CNT_W-1:0] lo_count_s1;
+  reg [HW_COUNT_W-1:0] lo_row_s1;
 
   wire lo_kill;
   wire lo_fire;
   wire lo_load;
   wire hi_ready;
 
-  assign lo_kill  = job_kill[lo_slot_s2];
-  assign lo_fire  = lo_valid_s2 && (lo_kill || hi_ready);
-  assign lo_ready = !lo_valid_s2 || lo_fire;
-  assign lo_load  = sh_fire && !sh_kill;
+  assign lo_kill  = job_kill[lo_slot_s1];
+  assign lo_fire  = lo_valid_s1 && (lo_kill || hi_ready);
+  assign sl_ready = !lo_valid_s1 || lo_fire;
+  assign lo_load  = sl_valid && sl_ready;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      lo_valid_s2 <= 1'b0;
-      lo_slot_s2  <= {HW_SLOT_W{1'b0}};
-      lo_eoj_s2   <= 1'b0;
+      lo_valid_s1 <= 1'b0;
+      lo_slot_s1  <= {HW_SLOT_W{1'b0}};
+      lo_eoj_s1   <= 1'b0;
     end else if (lo_load) begin
-      lo_valid_s2 <= 1'b1;
-      lo_slot_s2  <= sh_slot_s1;
-      lo_eoj_s2   <= sh_eoj_s1;
+      lo_valid_s1 <= 1'b1;
+      lo_slot_s1  <= sl_slot;
+      lo_eoj_s1   <= sl_eoj;
     end else if (lo_fire) begin
-      lo_valid_s2 <= 1'b0;
+      lo_valid_s1 <= 1'b0;
     end
   end
 
   always @(posedge clk) begin
     if (lo_load) begin
-      lo_data_s2  <= lo_data_l2;
-      lo_live_s2  <= lo_live_l2;
-      lo_gap_s2   <= lo_gap_l2;
-      lo_count_s2 <= sh_count_s1;
-      lo_row_s2   <= sh_row_s1;
+      lo_data_s1  <= lo_data_l2;
+      lo_live_s1  <= lo_live_l2;
+      lo_gap_s1   <= lo_gap_l2;
+      lo_count_s1 <= selected;
+      lo_row_s1   <= sl_row;
     end
   end
 
@@ -231,9 +187,9 @@ module hw_flt_compact (
       .DISTANCE(4),
       .BIT     (2)
   ) u_level_3 (
-      .level_data_in (lo_data_s2),
-      .level_live_in (lo_live_s2),
-      .level_gap_in  (lo_gap_s2),
+      .level_data_in (lo_data_s1),
+      .level_live_in (lo_live_s1),
+      .level_gap_in  (lo_gap_s1),
       .level_data_out(hi_data_l3),
       .level_live_out(hi_live_l3),
       .level_gap_out (hi_gap_l3)
@@ -256,13 +212,13 @@ module hw_flt_compact (
   wire level_unused = ^{hi_live_l4, hi_gap_l4};
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // stage 3, compacted token held in a slice
+  // stage 2, compacted token held in a slice
   wire hi_offer;
   wire hi_valid;
   wire [PACKED_W-1:0] hi_out;
   wire [HW_SLOTS-1:0] slice_busy;
 
-  assign hi_offer = lo_valid_s2 && !lo_kill;
+  assign hi_offer = lo_valid_s1 && !lo_kill;
 
   hw_flt_slice #(
       .WIDTH(PACKED_W)
@@ -272,8 +228,8 @@ module hw_flt_compact (
       .job_kill  (job_kill),
       .in_valid  (hi_offer),
       .in_ready  (hi_ready),
-      .in_data   ({lo_eoj_s2, lo_row_s2, lo_count_s2, hi_data_l4}),
-      .in_slot   (lo_slot_s2),
+      .in_data   ({lo_eoj_s1, lo_row_s1, lo_count_s1, hi_data_l4}),
+      .in_slot   (lo_slot_s1),
       .out_valid (hi_valid),
       .out_ready (pk_ready),
       .out_data  (hi_out),
@@ -289,8 +245,7 @@ module hw_flt_compact (
 
   generate
     for (s = 0; s < HW_SLOTS; s = s + 1) begin : g_busy
-      assign compact_busy[s] = (sh_valid_s1 && (sh_slot_s1 == s)) ||
-          (lo_valid_s2 && (lo_slot_s2 == s)) || slice_busy[s];
+      assign compact_busy[s] = (lo_valid_s1 && (lo_slot_s1 == s)) || slice_busy[s];
     end
   endgenerate
 

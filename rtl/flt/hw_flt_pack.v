@@ -58,11 +58,17 @@ module hw_flt_pack (
 
   // compact the lanes to w/8 bytes each
   wire [1:0] pk_width;
+  wire width_is_8;
+  wire width_is_16;
+  wire width_is_32;
   wire [HW_LANES-1:0] pk_lane_active;
   wire [LANES_W-1:0] pk_compact;
   reg [TOKEN_BYTES_W-1:0] pk_bytes;
 
   assign pk_width = job_width[pk_slot*2+:2];
+  assign width_is_8 = (pk_width == WIDTH_8);
+  assign width_is_16 = (pk_width == WIDTH_16);
+  assign width_is_32 = (pk_width == WIDTH_32);
 
   always @(*) begin
     case (pk_width)
@@ -84,82 +90,47 @@ module hw_flt_pack (
       wire [7:0] byte_16;
       wire [7:0] byte_32;
       wire [7:0] byte_64;
-      reg  [7:0] byte_any;
+      wire live_8;
+      wire live_16;
+      wire live_32;
+      wire live_64;
+      wire [7:0] byte_any;
+      wire byte_live;
 
       if (i < HW_LANES) begin : g_has_8
-        assign byte_8 = pk_data[i*HW_VALUE_W+:8] & {8{pk_lane_active[i]}};
+        assign byte_8 = pk_data[i*HW_VALUE_W+:8];
+        assign live_8 = pk_lane_active[i];
       end else begin : g_no_8
         assign byte_8 = 8'd0;
+        assign live_8 = 1'b0;
       end
 
       if (i < 2 * HW_LANES) begin : g_has_16
-        assign byte_16 = pk_data[(i/2)*HW_VALUE_W+(i%2)*8+:8] & {8{pk_lane_active[i/2]}};
+        assign byte_16 = pk_data[(i/2)*HW_VALUE_W+(i%2)*8+:8];
+        assign live_16 = pk_lane_active[i/2];
       end else begin : g_no_16
         assign byte_16 = 8'd0;
+        assign live_16 = 1'b0;
       end
 
       if (i < 4 * HW_LANES) begin : g_has_32
-        assign byte_32 = pk_data[(i/4)*HW_VALUE_W+(i%4)*8+:8] & {8{pk_lane_active[i/4]}};
+        assign byte_32 = pk_data[(i/4)*HW_VALUE_W+(i%4)*8+:8];
+        assign live_32 = pk_lane_active[i/4];
       end else begin : g_no_32
         assign byte_32 = 8'd0;
+        assign live_32 = 1'b0;
       end
 
-      assign byte_64 = pk_data[i*8+:8] & {8{pk_lane_active[i/8]}};
+      assign byte_64 = pk_data[i*8+:8];
+      assign live_64 = pk_lane_active[i/8];
 
-      always @(*) begin
-        case (pk_width)
-          WIDTH_8:  byte_any = byte_8;
-          WIDTH_16: byte_any = byte_16;
-          WIDTH_32: byte_any = byte_32;
-          default:  byte_any = byte_64;
-        endcase
-      end
+      // steer first, then clear the bytes past the token
+      assign byte_any = width_is_8 ? byte_8 : width_is_16 ? byte_16 : width_is_32 ? byte_32 : byte_64;
+      assign byte_live = width_is_8 ? live_8 : width_is_16 ? live_16 : width_is_32 ? live_32 : live_64;
 
-      assign pk_compact[i*8+:8] = byte_any;
+      assign pk_compact[i*8+:8] = byte_any & {8{byte_live}};
     end
   endgenerate
-
-  // compacted token
-  reg cp_valid_s1;
-  reg [HW_SLOT_W-1:0] cp_slot_s1;
-  reg cp_eoj_s1;
-  reg [HW_LANE_CNT_W-1:0] cp_count_s1;
-  reg [TOKEN_BYTES_W-1:0] cp_bytes_s1;
-  reg [LANES_W-1:0] cp_data_s1;
-  reg [HW_COUNT_W-1:0] cp_values_s1;
-
-  wire cp_kill;
-  wire cp_fire;
-  wire cp_load;
-  wire rt_ready;
-
-  assign cp_kill  = job_kill[cp_slot_s1];
-  assign cp_fire  = cp_valid_s1 && (cp_kill || rt_ready);
-  assign pk_ready = !cp_valid_s1 || cp_fire;
-  assign cp_load  = pk_valid && pk_ready;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cp_valid_s1 <= 1'b0;
-      cp_slot_s1  <= {HW_SLOT_W{1'b0}};
-      cp_eoj_s1   <= 1'b0;
-    end else if (cp_load) begin
-      cp_valid_s1 <= 1'b1;
-      cp_slot_s1  <= pk_slot;
-      cp_eoj_s1   <= pk_eoj;
-    end else if (cp_fire) begin
-      cp_valid_s1 <= 1'b0;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (cp_load) begin
-      cp_count_s1  <= pk_count;
-      cp_bytes_s1  <= pk_bytes;
-      cp_data_s1   <= pk_compact;
-      cp_values_s1 <= pk_values;
-    end
-  end
 
   // byte position of each token within its beat
   reg [HW_BEAT_W-1:0] run_offset_q;
@@ -169,26 +140,27 @@ module hw_flt_pack (
   wire [HW_BEAT_W-1:0] run_offset;
   wire [HW_COUNT_W-1:0] run_rows;
   wire [SPAN_W-1:0] rotate_data;
+  wire rt_ready;
   wire rt_load;
 
   assign run_kill = job_kill[run_slot_q];
   assign run_offset = run_kill ? {HW_BEAT_W{1'b0}} : run_offset_q;
   assign run_rows = run_kill ? {HW_COUNT_W{1'b0}} : run_rows_q;
-  assign rotate_data = {{(SPAN_W - LANES_W) {1'b0}}, cp_data_s1} << {run_offset, 3'b000};
-  assign rt_load = cp_fire && !cp_kill;
+  assign rotate_data = {{(SPAN_W - LANES_W) {1'b0}}, pk_compact} << {run_offset, 3'b000};
+  assign rt_load = pk_valid && rt_ready;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       run_offset_q <= {HW_BEAT_W{1'b0}};
       run_rows_q   <= {HW_COUNT_W{1'b0}};
       run_slot_q   <= {HW_SLOT_W{1'b0}};
-    end else if (rt_load && cp_eoj_s1) begin
+    end else if (rt_load && pk_eoj) begin
       run_offset_q <= {HW_BEAT_W{1'b0}};
       run_rows_q   <= {HW_COUNT_W{1'b0}};
     end else if (rt_load) begin
-      run_offset_q <= run_offset + cp_bytes_s1[HW_BEAT_W-1:0];
-      run_rows_q   <= run_rows + {{(HW_COUNT_W - HW_LANE_CNT_W) {1'b0}}, cp_count_s1};
-      run_slot_q   <= cp_slot_s1;
+      run_offset_q <= run_offset + pk_bytes[HW_BEAT_W-1:0];
+      run_rows_q   <= run_rows + {{(HW_COUNT_W - HW_LANE_CNT_W) {1'b0}}, pk_count};
+      run_slot_q   <= pk_slot;
     end else if (run_kill) begin
       run_offset_q <= {HW_BEAT_W{1'b0}};
       run_rows_q   <= {HW_COUNT_W{1'b0}};
@@ -196,40 +168,41 @@ module hw_flt_pack (
   end
 
   // rotated token
-  reg rt_valid_s2;
-  reg [HW_SLOT_W-1:0] rt_slot_s2;
-  reg rt_eoj_s2;
-  reg [TOKEN_BYTES_W-1:0] rt_bytes_s2;
-  reg [HW_BEAT_W-1:0] rt_offset_s2;
-  reg [SPAN_W-1:0] rt_data_s2;
-  reg [HW_COUNT_W-1:0] rt_values_s2;
-  reg [HW_COUNT_W-1:0] rt_rows_s2;
+  reg rt_valid_s1;
+  reg [HW_SLOT_W-1:0] rt_slot_s1;
+  reg rt_eoj_s1;
+  reg [TOKEN_BYTES_W-1:0] rt_bytes_s1;
+  reg [HW_BEAT_W-1:0] rt_offset_s1;
+  reg [SPAN_W-1:0] rt_data_s1;
+  reg [HW_COUNT_W-1:0] rt_values_s1;
+  reg [HW_COUNT_W-1:0] rt_rows_s1;
   wire rt_consume;
 
-  assign rt_ready = !rt_valid_s2 || rt_consume;
+  assign rt_ready = !rt_valid_s1 || rt_consume;
+  assign pk_ready = rt_ready;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rt_valid_s2 <= 1'b0;
-      rt_slot_s2  <= {HW_SLOT_W{1'b0}};
-      rt_eoj_s2   <= 1'b0;
-      rt_bytes_s2 <= {TOKEN_BYTES_W{1'b0}};
+      rt_valid_s1 <= 1'b0;
+      rt_slot_s1  <= {HW_SLOT_W{1'b0}};
+      rt_eoj_s1   <= 1'b0;
+      rt_bytes_s1 <= {TOKEN_BYTES_W{1'b0}};
     end else if (rt_load) begin
-      rt_valid_s2 <= 1'b1;
-      rt_slot_s2  <= cp_slot_s1;
-      rt_eoj_s2   <= cp_eoj_s1;
-      rt_bytes_s2 <= cp_bytes_s1;
+      rt_valid_s1 <= 1'b1;
+      rt_slot_s1  <= pk_slot;
+      rt_eoj_s1   <= pk_eoj;
+      rt_bytes_s1 <= pk_bytes;
     end else if (rt_consume) begin
-      rt_valid_s2 <= 1'b0;
+      rt_valid_s1 <= 1'b0;
     end
   end
 
   always @(posedge clk) begin
     if (rt_load) begin
-      rt_offset_s2 <= run_offset;
-      rt_data_s2   <= rotate_data;
-      rt_values_s2 <= cp_values_s1;
-      rt_rows_s2   <= run_rows;
+      rt_offset_s1 <= run_offset;
+      rt_data_s1   <= rotate_data;
+      rt_values_s1 <= pk_values;
+      rt_rows_s1   <= run_rows;
     end
   end
 
@@ -254,9 +227,9 @@ module hw_flt_pack (
 
   assign acc_drop = (acc_fill_q != {FILL_W{1'b0}}) && job_kill[acc_slot_q];
   assign acc_full = (acc_fill_q >= HW_BEAT_BYTES);
-  assign rt_kill = rt_valid_s2 && job_kill[rt_slot_s2];
-  assign rt_live_data = rt_valid_s2 && !rt_kill && !rt_eoj_s2 && !acc_drop;
-  assign rt_live_eoj = rt_valid_s2 && !rt_kill && rt_eoj_s2 && !acc_drop && !acc_full;
+  assign rt_kill = rt_valid_s1 && job_kill[rt_slot_s1];
+  assign rt_live_data = rt_valid_s1 && !rt_kill && !rt_eoj_s1 && !acc_drop;
+  assign rt_live_eoj = rt_valid_s1 && !rt_kill && rt_eoj_s1 && !acc_drop && !acc_full;
 
   assign push_full = acc_full && !acc_drop;
   assign push_partial = rt_live_eoj && (acc_fill_q != {FILL_W{1'b0}});
@@ -269,14 +242,14 @@ module hw_flt_pack (
   assign acc_shifted = (push_full && bt_ready) ? (acc_data_q >> HW_DATA_W) : acc_data_q;
 
   // a token starts at its own offset, the bytes below it are still waiting in the accumulator
-  assign acc_waiting = ~({HW_BEAT_BYTES{1'b1}} << rt_offset_s2);
+  assign acc_waiting = ~({HW_BEAT_BYTES{1'b1}} << rt_offset_s1);
 
   generate
     for (i = 0; i < SPAN_BYTES; i = i + 1) begin : g_merge
       if (i < HW_BEAT_BYTES) begin : g_low
-        assign acc_merged[i*8+:8] = acc_waiting[i] ? acc_shifted[i*8+:8] : rt_data_s2[i*8+:8];
+        assign acc_merged[i*8+:8] = acc_waiting[i] ? acc_shifted[i*8+:8] : rt_data_s1[i*8+:8];
       end else begin : g_high
-        assign acc_merged[i*8+:8] = rt_data_s2[i*8+:8];
+        assign acc_merged[i*8+:8] = rt_data_s1[i*8+:8];
       end
     end
   endgenerate
@@ -288,8 +261,8 @@ module hw_flt_pack (
     end else if (acc_drop || (push_partial && bt_ready)) begin
       acc_fill_q <= {FILL_W{1'b0}};
     end else if (acc_accept) begin
-      acc_fill_q <= acc_after + rt_bytes_s2;
-      acc_slot_q <= rt_slot_s2;
+      acc_fill_q <= acc_after + rt_bytes_s1;
+      acc_slot_q <= rt_slot_s1;
     end else begin
       acc_fill_q <= acc_after;
     end
@@ -307,16 +280,15 @@ module hw_flt_pack (
   assign bt_valid = push_full || push_partial || push_eoj;
   assign bt_data = acc_data_q[HW_DATA_W-1:0] & {HW_DATA_W{!push_eoj}};
   assign bt_bytes = push_full ? HW_BEAT_BYTES[6:0] : push_partial ? acc_fill_q[6:0] : 7'd0;
-  assign bt_slot = push_eoj ? rt_slot_s2 : acc_slot_q;
+  assign bt_slot = push_eoj ? rt_slot_s1 : acc_slot_q;
   assign bt_eoj = push_eoj;
-  assign bt_values = rt_values_s2;
-  assign bt_rows = rt_rows_s2;
+  assign bt_values = rt_values_s1;
+  assign bt_rows = rt_rows_s1;
 
   genvar s;
   generate
     for (s = 0; s < HW_SLOTS; s = s + 1) begin : g_busy
-      assign pack_busy[s] = (cp_valid_s1 && (cp_slot_s1 == s)) ||
-          (rt_valid_s2 && (rt_slot_s2 == s)) ||
+      assign pack_busy[s] = (rt_valid_s1 && (rt_slot_s1 == s)) ||
           ((acc_fill_q != {FILL_W{1'b0}}) && (acc_slot_q == s)) ||
           (((run_offset_q != {HW_BEAT_W{1'b0}}) || (run_rows_q != {HW_COUNT_W{1'b0}})) &&
            (run_slot_q == s));
