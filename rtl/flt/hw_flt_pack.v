@@ -282,8 +282,10 @@ module hw_flt_pack (
   assign bt_bytes = push_full ? HW_BEAT_BYTES[6:0] : push_partial ? acc_fill_q[6:0] : 7'd0;
   assign bt_slot = push_eoj ? rt_slot_s1 : acc_slot_q;
   assign bt_eoj = push_eoj;
-  assign bt_values = rt_values_s1;
-  assign bt_rows = rt_rows_s1;
+  // the totals only mean something on the end-of-job token, and are zero before it so that
+  // a waiting beat holds while the next token loads behind it
+  assign bt_values = rt_values_s1 & {HW_COUNT_W{push_eoj}};
+  assign bt_rows = rt_rows_s1 & {HW_COUNT_W{push_eoj}};
 
   genvar s;
   generate
