@@ -28,6 +28,13 @@ module hw_flt_compact (
   localparam LANE_W = 4;
   localparam SHIFTS_W = HW_LANES * LANE_W;
 
+  // compacted slice fields
+  localparam PACKED_DATA_LSB = 0;
+  localparam PACKED_COUNT_LSB = PACKED_DATA_LSB + LANES_W;
+  localparam PACKED_ROW_LSB = PACKED_COUNT_LSB + HW_LANE_CNT_W;
+  localparam PACKED_EOJ_BIT = PACKED_ROW_LSB + HW_COUNT_W;
+  localparam PACKED_W = PACKED_EOJ_BIT + 1;
+
   input wire clk;
   input wire rst_n;
   input wire sl_valid;
@@ -92,50 +99,6 @@ module hw_flt_compact (
 
   assign selected = HW_LANES[HW_LANE_CNT_W-1:0] - gap_l4[HW_LANES-1];
 
-  // stage 1, shift amounts
-  reg sh_valid_s1;
-  reg [HW_SLOT_W-1:0] sh_slot_s1;
-  reg sh_eoj_s1;
-  reg [LANES_W-1:0] sh_data_s1;
-  reg [HW_LANES-1:0] sh_live_s1;
-  reg [SHIFTS_W-1:0] sh_gap_s1;
-  reg [HW_LANE_CNT_W-1:0] sh_count_s1;
-  reg [HW_COUNT_W-1:0] sh_row_s1;
-
-  wire sh_kill;
-  wire sh_fire;
-  wire sh_load;
-  wire lo_ready;
-
-  assign sh_kill  = job_kill[sh_slot_s1];
-  assign sh_fire  = sh_valid_s1 && (sh_kill || lo_ready);
-  assign sl_ready = !sh_valid_s1 || sh_fire;
-  assign sh_load  = sl_valid && sl_ready;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      sh_valid_s1 <= 1'b0;
-      sh_slot_s1  <= {HW_SLOT_W{1'b0}};
-      sh_eoj_s1   <= 1'b0;
-    end else if (sh_load) begin
-      sh_valid_s1 <= 1'b1;
-      sh_slot_s1  <= sl_slot;
-      sh_eoj_s1   <= sl_eoj;
-    end else if (sh_fire) begin
-      sh_valid_s1 <= 1'b0;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (sh_load) begin
-      sh_data_s1  <= sl_data;
-      sh_live_s1  <= sl_select;
-      sh_gap_s1   <= gap_before;
-      sh_count_s1 <= selected;
-      sh_row_s1   <= sl_row;
-    end
-  end
-
   // Lanes move down by the bits of their shift amount, lowest bit first. Taken in this
   // order two selected lanes never land on one position, so each level is a 2:1 mux.
   wire [ LANES_W-1:0] lo_data_l1;
@@ -149,9 +112,9 @@ module hw_flt_compact (
       .DISTANCE(1),
       .BIT     (0)
   ) u_level_1 (
-      .level_data_in (sh_data_s1),
-      .level_live_in (sh_live_s1),
-      .level_gap_in  (sh_gap_s1),
+      .level_data_in (sl_data),
+      .level_live_in (sl_select),
+      .level_gap_in  (gap_before),
       .level_data_out(lo_data_l1),
       .level_live_out(lo_live_l1),
       .level_gap_out (lo_gap_l1)
@@ -169,47 +132,47 @@ module hw_flt_compact (
       .level_gap_out (lo_gap_l2)
   );
 
-  // stage 2, after the moves by one and two lanes
-  reg lo_valid_s2;
-  reg [HW_SLOT_W-1:0] lo_slot_s2;
-  reg lo_eoj_s2;
-  reg [LANES_W-1:0] lo_data_s2;
-  reg [HW_LANES-1:0] lo_live_s2;
-  reg [SHIFTS_W-1:0] lo_gap_s2;
-  reg [HW_LANE_CNT_W-1:0] lo_count_s2;
-  reg [HW_COUNT_W-1:0] lo_row_s2;
+  // stage 1, after the moves by one and two lanes
+  reg lo_valid_s1;
+  reg [HW_SLOT_W-1:0] lo_slot_s1;
+  reg lo_eoj_s1;
+  reg [LANES_W-1:0] lo_data_s1;
+  reg [HW_LANES-1:0] lo_live_s1;
+  reg [SHIFTS_W-1:0] lo_gap_s1;
+  reg [HW_LANE_CNT_W-1:0] lo_count_s1;
+  reg [HW_COUNT_W-1:0] lo_row_s1;
 
   wire lo_kill;
   wire lo_fire;
   wire lo_load;
   wire hi_ready;
 
-  assign lo_kill  = job_kill[lo_slot_s2];
-  assign lo_fire  = lo_valid_s2 && (lo_kill || hi_ready);
-  assign lo_ready = !lo_valid_s2 || lo_fire;
-  assign lo_load  = sh_fire && !sh_kill;
+  assign lo_kill  = job_kill[lo_slot_s1];
+  assign lo_fire  = lo_valid_s1 && (lo_kill || hi_ready);
+  assign sl_ready = !lo_valid_s1 || lo_fire;
+  assign lo_load  = sl_valid && sl_ready;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      lo_valid_s2 <= 1'b0;
-      lo_slot_s2  <= {HW_SLOT_W{1'b0}};
-      lo_eoj_s2   <= 1'b0;
+      lo_valid_s1 <= 1'b0;
+      lo_slot_s1  <= {HW_SLOT_W{1'b0}};
+      lo_eoj_s1   <= 1'b0;
     end else if (lo_load) begin
-      lo_valid_s2 <= 1'b1;
-      lo_slot_s2  <= sh_slot_s1;
-      lo_eoj_s2   <= sh_eoj_s1;
+      lo_valid_s1 <= 1'b1;
+      lo_slot_s1  <= sl_slot;
+      lo_eoj_s1   <= sl_eoj;
     end else if (lo_fire) begin
-      lo_valid_s2 <= 1'b0;
+      lo_valid_s1 <= 1'b0;
     end
   end
 
   always @(posedge clk) begin
     if (lo_load) begin
-      lo_data_s2  <= lo_data_l2;
-      lo_live_s2  <= lo_live_l2;
-      lo_gap_s2   <= lo_gap_l2;
-      lo_count_s2 <= sh_count_s1;
-      lo_row_s2   <= sh_row_s1;
+      lo_data_s1  <= lo_data_l2;
+      lo_live_s1  <= lo_live_l2;
+      lo_gap_s1   <= lo_gap_l2;
+      lo_count_s1 <= selected;
+      lo_row_s1   <= sl_row;
     end
   end
 
@@ -224,9 +187,9 @@ module hw_flt_compact (
       .DISTANCE(4),
       .BIT     (2)
   ) u_level_3 (
-      .level_data_in (lo_data_s2),
-      .level_live_in (lo_live_s2),
-      .level_gap_in  (lo_gap_s2),
+      .level_data_in (lo_data_s1),
+      .level_live_in (lo_live_s1),
+      .level_gap_in  (lo_gap_s1),
       .level_data_out(hi_data_l3),
       .level_live_out(hi_live_l3),
       .level_gap_out (hi_gap_l3)
@@ -249,56 +212,40 @@ module hw_flt_compact (
   wire level_unused = ^{hi_live_l4, hi_gap_l4};
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // stage 3, compacted token
-  reg hi_valid_s3;
-  reg [HW_SLOT_W-1:0] hi_slot_s3;
-  reg hi_eoj_s3;
-  reg [LANES_W-1:0] hi_data_s3;
-  reg [HW_LANE_CNT_W-1:0] hi_count_s3;
-  reg [HW_COUNT_W-1:0] hi_row_s3;
+  // stage 2, compacted token held in a slice
+  wire hi_offer;
+  wire hi_valid;
+  wire [PACKED_W-1:0] hi_out;
+  wire [HW_SLOTS-1:0] slice_busy;
 
-  wire hi_kill;
-  wire hi_fire;
-  wire hi_load;
+  assign hi_offer = lo_valid_s1 && !lo_kill;
 
-  assign hi_kill  = job_kill[hi_slot_s3];
-  assign hi_fire  = hi_valid_s3 && (hi_kill || pk_ready);
-  assign hi_ready = !hi_valid_s3 || hi_fire;
-  assign hi_load  = lo_fire && !lo_kill;
+  hw_flt_slice #(
+      .WIDTH(PACKED_W)
+  ) u_packed (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .job_kill  (job_kill),
+      .in_valid  (hi_offer),
+      .in_ready  (hi_ready),
+      .in_data   ({lo_eoj_s1, lo_row_s1, lo_count_s1, hi_data_l4}),
+      .in_slot   (lo_slot_s1),
+      .out_valid (hi_valid),
+      .out_ready (pk_ready),
+      .out_data  (hi_out),
+      .out_slot  (pk_slot),
+      .slice_busy(slice_busy)
+  );
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      hi_valid_s3 <= 1'b0;
-      hi_slot_s3  <= {HW_SLOT_W{1'b0}};
-      hi_eoj_s3   <= 1'b0;
-    end else if (hi_load) begin
-      hi_valid_s3 <= 1'b1;
-      hi_slot_s3  <= lo_slot_s2;
-      hi_eoj_s3   <= lo_eoj_s2;
-    end else if (hi_fire) begin
-      hi_valid_s3 <= 1'b0;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (hi_load) begin
-      hi_data_s3  <= hi_data_l4;
-      hi_count_s3 <= lo_count_s2;
-      hi_row_s3   <= lo_row_s2;
-    end
-  end
-
-  assign pk_valid  = hi_valid_s3 && !hi_kill;
-  assign pk_data   = hi_data_s3;
-  assign pk_count  = hi_count_s3;
-  assign pk_values = hi_row_s3;
-  assign pk_slot   = hi_slot_s3;
-  assign pk_eoj    = hi_eoj_s3;
+  assign pk_valid  = hi_valid && !job_kill[pk_slot];
+  assign pk_data   = hi_out[PACKED_DATA_LSB+:LANES_W];
+  assign pk_count  = hi_out[PACKED_COUNT_LSB+:HW_LANE_CNT_W];
+  assign pk_values = hi_out[PACKED_ROW_LSB+:HW_COUNT_W];
+  assign pk_eoj    = hi_out[PACKED_EOJ_BIT];
 
   generate
     for (s = 0; s < HW_SLOTS; s = s + 1) begin : g_busy
-      assign compact_busy[s] = (sh_valid_s1 && (sh_slot_s1 == s)) ||
-          (lo_valid_s2 && (lo_slot_s2 == s)) || (hi_valid_s3 && (hi_slot_s3 == s));
+      assign compact_busy[s] = (lo_valid_s1 && (lo_slot_s1 == s)) || slice_busy[s];
     end
   endgenerate
 
