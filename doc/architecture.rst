@@ -243,17 +243,29 @@ Decode lanes (hw_dec)
 
 hw_dec expands short repeats, passes direct values and sums delta runs through a 16-lane
 partial-sum tree in four pipelined levels with one running-sum register, all modulo 2^64.
-Patched runs add their patches on the buffer read path. For each half hw_dec
-holds a 16-bit mask per group and the shifted patches of up to 31 entries by number. In
-the read cycle the group's mask is looked up and every lane's patch number is formed from
-a running count of the patches of earlier groups, which works because groups are read in
-order from 0. In the next cycle each masked lane ORs its patch into the difference, and the
-first level of the sum tree adds the base, so every patch of a group is applied in the
-same cycle. It checks each value against the output width, counts values against the job's count,
+Patched runs add their patches on the buffer read path. Because the indices of a list
+rise strictly, the patches of one group are consecutive in the list. For each half hw_dec
+holds the list in ordinal order, the shifted patch and its index for entries 0 to 30.
+A write step compacts its patched lanes and turns them onto the banks of their ordinals,
+so every entry is written in place without comparing ordinals. In the read cycle a window
+of 16 entries is read from the group's first ordinal, which is a running count of the
+patches of earlier groups because groups are read in order from 0. The entries of the
+window whose index falls in the group are its patches and their number gives the next
+group's first ordinal. In the next cycle the window is turned to start at lane 0 and a
+four-level expansion network, the compactor run backwards, moves each patch up to the lane
+of its index. Each patched lane ORs its patch into the difference, and the first level of
+the sum tree adds the base, so every patch of a group is applied in the same cycle.
+
+hw_dec checks each value against the output width, counts values against the job's count,
 and drops the value whose index equals the count and all after it. Values leave on
 ``dv_*``: up to 16 per cycle in lanes 0 to ``dv_count - 1``, with ``dv_row`` the index of
 lane 0. The end of job is a token with ``dv_eoj`` set and ``dv_row`` equal to the number
 of values delivered.
+
+Run commands enter through a two-entry register slice and leave on ``dv_*`` through
+another, so that ``rc_ready`` and ``dv_valid`` come from flops. The buffer read and the
+release are registered after the issue, which adds one pipeline stage but keeps the reads
+of consecutive groups and halves back to back.
 
 Filter and packer (hw_flt)
 --------------------------

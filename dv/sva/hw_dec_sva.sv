@@ -39,6 +39,14 @@ module hw_dec_sva (
     input wire [3:0] err_held,
     input wire pt_wr_valid,
     input wire pt_wr_half,
+    input wire pt_wr_clear,
+    input wire [15:0] pt_wr_lanes,
+    input wire [79:0] pt_wr_ordinal,
+    input wire [143:0] pt_wr_index,
+    input wire [15:0] window_valid,
+    input wire [15:0] spread_valid,
+    input wire op_valid_s2,
+    input wire op_patched_s2,
     input wire cmd_valid,
     input wire cmd_read,
     input wire cmd_half,
@@ -70,8 +78,80 @@ module hw_dec_sva (
   assert property (@(posedge clk) disable iff (!rst_n)
     rb_release |-> rb_rd_en && (rb_release_half == rb_rd_half));
 
-  read_with_credit :
-  assert property (@(posedge clk) disable iff (!rst_n) rb_rd_en |-> issue && credit_ok);
+  read_after_issue :
+  assert property (@(posedge clk) disable iff (!rst_n) rb_rd_en |-> $past(issue && credit_ok));
+
+  // patch lists, written in ordinal order with indices that never fall
+  reg [4:0] pt_step_first;
+  reg [4:0] pt_step_count;
+  reg pt_step_ordered;
+  reg pt_step_rising;
+  reg [8:0] pt_step_low;
+  reg [8:0] pt_step_high;
+  reg [8:0] pt_last_index_q[0:1];
+  reg [4:0] pt_written_q[0:1];
+  integer l;
+
+  always @(*) begin
+    pt_step_first = 5'd0;
+    pt_step_low = 9'd0;
+    for (l = 15; l >= 0; l = l - 1) begin
+      if (pt_wr_lanes[l]) begin
+        pt_step_first = pt_wr_ordinal[l*5+:5];
+        pt_step_low = pt_wr_index[l*9+:9];
+      end
+    end
+    pt_step_count = 5'd0;
+    pt_step_ordered = 1'b1;
+    pt_step_rising = 1'b1;
+    pt_step_high = pt_step_low;
+    for (l = 0; l < 16; l = l + 1) begin
+      if (pt_wr_lanes[l]) begin
+        pt_step_ordered = pt_step_ordered && (pt_wr_ordinal[l*5+:5] == pt_step_first + pt_step_count);
+        pt_step_rising = pt_step_rising && (pt_wr_index[l*9+:9] >= pt_step_high);
+        pt_step_high = pt_wr_index[l*9+:9];
+        pt_step_count = pt_step_count + 5'd1;
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pt_written_q[0] <= 5'd0;
+      pt_written_q[1] <= 5'd0;
+      pt_last_index_q[0] <= 9'd0;
+      pt_last_index_q[1] <= 9'd0;
+    end else if (pt_wr_valid && (pt_wr_clear || (pt_wr_lanes != 16'd0))) begin
+      pt_written_q[pt_wr_half] <= pt_step_first + pt_step_count;
+      pt_last_index_q[pt_wr_half] <= (pt_wr_lanes != 16'd0) ? pt_step_high : 9'd0;
+    end
+  end
+
+  pt_consecutive :
+  assert property (@(posedge clk) disable iff (!rst_n) pt_wr_valid |-> pt_step_ordered);
+
+  pt_follows_on :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pt_wr_valid && (pt_wr_lanes != 16'd0) |->
+      (pt_step_first == (pt_wr_clear ? 5'd0 : pt_written_q[pt_wr_half])));
+
+  pt_capacity :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pt_wr_valid && (pt_wr_lanes != 16'd0) |-> ({1'b0, pt_step_first} + {1'b0, pt_step_count}) <= 6'd31);
+
+  pt_index_rising :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pt_wr_valid && (pt_wr_lanes != 16'd0) |-> pt_step_rising &&
+      (pt_wr_clear || (pt_step_low >= pt_last_index_q[pt_wr_half])));
+
+  // a group's patches are the head of its window and each lands on a lane of its own
+  pt_window_head :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    op_valid_s2 && op_patched_s2 |-> ((window_valid & (window_valid + 16'd1)) == 16'd0));
+
+  pt_spread_whole :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    op_valid_s2 && op_patched_s2 |-> $countones(spread_valid) == $countones(window_valid));
 
   // the patch table of a half is never written while that half is being read
   pt_write_apart :
@@ -190,6 +270,14 @@ bind hw_dec hw_dec_sva u_sva (
     .err_held        (err_held),
     .pt_wr_valid     (pt_wr_valid),
     .pt_wr_half      (pt_wr_half),
+    .pt_wr_clear     (pt_wr_clear),
+    .pt_wr_lanes     (pt_wr_lanes),
+    .pt_wr_ordinal   (pt_wr_ordinal),
+    .pt_wr_index     (pt_wr_index),
+    .window_valid    (u_patch.window_valid),
+    .spread_valid    (u_patch.spread_valid),
+    .op_valid_s2     (op_valid_s2),
+    .op_patched_s2   (op_patched_s2),
     .cmd_valid       (u_seq.cmd_valid_q),
     .cmd_read        (u_seq.cmd_read_q),
     .cmd_half        (u_seq.cmd_half_q),

@@ -1,4 +1,6 @@
 hw_dec_seq.v
+hw_dec_route_level.v
+hw_dec_route.v
 hw_dec_patch.v
 hw_dec_delta.v
 hw_dec_check.v

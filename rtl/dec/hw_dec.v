@@ -104,6 +104,7 @@ module hw_dec (
   localparam QUEUE_DEPTH = 16;
   localparam QUEUE_ADDR_W = 4;
   localparam CREDIT_W = QUEUE_ADDR_W + 1;
+  localparam RUN_HELD_W = 2;
 
   // queue token fields
   localparam TOKEN_DATA_LSB = 0;
@@ -112,6 +113,19 @@ module hw_dec (
   localparam TOKEN_SLOT_LSB = TOKEN_ROW_LSB + HW_COUNT_W;
   localparam TOKEN_EOJ_BIT = TOKEN_SLOT_LSB + HW_SLOT_W;
   localparam TOKEN_W = TOKEN_EOJ_BIT + 1;
+
+  // run command fields
+  localparam RUN_DOFF_LSB = 0;
+  localparam RUN_SOFF_LSB = RUN_DOFF_LSB + HW_DOFF_W;
+  localparam RUN_EOJ_BIT = RUN_SOFF_LSB + HW_SOFF_W;
+  localparam RUN_FIXED_BIT = RUN_EOJ_BIT + 1;
+  localparam RUN_DELTA_LSB = RUN_FIXED_BIT + 1;
+  localparam RUN_FIRST_LSB = RUN_DELTA_LSB + HW_VALUE_W;
+  localparam RUN_HALF_BIT = RUN_FIRST_LSB + HW_VALUE_W;
+  localparam RUN_LEN_LSB = RUN_HALF_BIT + 1;
+  localparam RUN_TYPE_LSB = RUN_LEN_LSB + HW_RUN_LEN_W;
+  localparam RUN_SLOT_LSB = RUN_TYPE_LSB + 2;
+  localparam RUN_W = RUN_SLOT_LSB + HW_SLOT_W;
 
   // fields carried beside the partial-sum tree
   localparam META_DOFF_LSB = 0;
@@ -126,42 +140,78 @@ module hw_dec (
   localparam META_SLOT_LSB = META_EOJ_BIT + 1;
   localparam META_W = META_SLOT_LSB + HW_SLOT_W;
 
+  // run command slice, a command of a killed slot is not taken in
+  wire [RUN_W-1:0] rc_token;
+  wire run_valid;
+  wire run_ready;
+  wire seq_ready;
+  wire [RUN_W-1:0] run_token;
+  wire [HW_SLOT_W-1:0] run_slot;
+  wire rc_live;
+  wire rc_take;
+  wire run_take;
+
+  assign rc_live = rc_valid && !job_kill[rc_slot];
+  assign rc_token = {
+    rc_slot, rc_type, rc_len, rc_half, rc_first, rc_delta, rc_fixed, rc_eoj, rc_soff, rc_doff
+  };
+
+  hw_skid #(
+      .WIDTH(RUN_W)
+  ) u_run_slice (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .skid_flush(1'b0),
+      .in_valid  (rc_live),
+      .in_ready  (rc_ready),
+      .in_data   (rc_token),
+      .out_valid (run_valid),
+      .out_ready (run_ready),
+      .out_data  (run_token)
+  );
+
+  // a killed command leaves the slice without waiting for the sequencer
+  assign run_slot  = run_token[RUN_SLOT_LSB+:HW_SLOT_W];
+  assign run_ready = seq_ready || job_kill[run_slot];
+  assign rc_take   = rc_live && rc_ready;
+  assign run_take  = run_valid && run_ready;
+
   // sequencer
   wire credit_ok;
   wire issue;
   wire [HW_SLOT_W-1:0] issue_slot;
-  wire op_valid_s1;
-  wire [HW_SLOT_W-1:0] op_slot_s1;
-  wire op_eoj_s1;
-  wire op_repeat_s1;
-  wire op_delta_s1;
-  wire op_patched_s1;
-  wire op_fixed_s1;
-  wire op_first_group_s1;
-  wire [HW_LANE_CNT_W-1:0] op_count_s1;
-  wire [HW_COUNT_W-1:0] op_row_s1;
-  wire [ROW_END_W-1:0] op_row_end_s1;
-  wire [HW_VALUE_W-1:0] op_value_s1;
-  wire [HW_VALUE_W-1:0] op_step_s1;
-  wire [HW_SOFF_W-1:0] op_soff_s1;
-  wire [HW_DOFF_W-1:0] op_doff_s1;
+  wire op_valid_s2;
+  wire [HW_SLOT_W-1:0] op_slot_s2;
+  wire op_eoj_s2;
+  wire op_repeat_s2;
+  wire op_delta_s2;
+  wire op_patched_s2;
+  wire op_fixed_s2;
+  wire op_first_group_s2;
+  wire [HW_LANE_CNT_W-1:0] op_count_s2;
+  wire [HW_COUNT_W-1:0] op_row_s2;
+  wire [ROW_END_W-1:0] op_row_end_s2;
+  wire [HW_VALUE_W-1:0] op_value_s2;
+  wire [HW_VALUE_W-1:0] op_step_s2;
+  wire [HW_SOFF_W-1:0] op_soff_s2;
+  wire [HW_DOFF_W-1:0] op_doff_s2;
   wire [HW_SLOTS-1:0] seq_busy;
 
   hw_dec_seq u_seq (
       .clk              (clk),
       .rst_n            (rst_n),
-      .rc_valid         (rc_valid),
-      .rc_ready         (rc_ready),
-      .rc_slot          (rc_slot),
-      .rc_type          (rc_type),
-      .rc_len           (rc_len),
-      .rc_half          (rc_half),
-      .rc_first         (rc_first),
-      .rc_delta         (rc_delta),
-      .rc_fixed         (rc_fixed),
-      .rc_eoj           (rc_eoj),
-      .rc_soff          (rc_soff),
-      .rc_doff          (rc_doff),
+      .rc_valid         (run_valid),
+      .rc_ready         (seq_ready),
+      .rc_slot          (run_slot),
+      .rc_type          (run_token[RUN_TYPE_LSB+:2]),
+      .rc_len           (run_token[RUN_LEN_LSB+:HW_RUN_LEN_W]),
+      .rc_half          (run_token[RUN_HALF_BIT]),
+      .rc_first         (run_token[RUN_FIRST_LSB+:HW_VALUE_W]),
+      .rc_delta         (run_token[RUN_DELTA_LSB+:HW_VALUE_W]),
+      .rc_fixed         (run_token[RUN_FIXED_BIT]),
+      .rc_eoj           (run_token[RUN_EOJ_BIT]),
+      .rc_soff          (run_token[RUN_SOFF_LSB+:HW_SOFF_W]),
+      .rc_doff          (run_token[RUN_DOFF_LSB+:HW_DOFF_W]),
       .credit_ok        (credit_ok),
       .job_kill         (job_kill),
       .rb_rd_en         (rb_rd_en),
@@ -171,21 +221,21 @@ module hw_dec (
       .rb_release_half  (rb_release_half),
       .issue            (issue),
       .issue_slot       (issue_slot),
-      .op_valid_s1      (op_valid_s1),
-      .op_slot_s1       (op_slot_s1),
-      .op_eoj_s1        (op_eoj_s1),
-      .op_repeat_s1     (op_repeat_s1),
-      .op_delta_s1      (op_delta_s1),
-      .op_patched_s1    (op_patched_s1),
-      .op_fixed_s1      (op_fixed_s1),
-      .op_first_group_s1(op_first_group_s1),
-      .op_count_s1      (op_count_s1),
-      .op_row_s1        (op_row_s1),
-      .op_row_end_s1    (op_row_end_s1),
-      .op_value_s1      (op_value_s1),
-      .op_step_s1       (op_step_s1),
-      .op_soff_s1       (op_soff_s1),
-      .op_doff_s1       (op_doff_s1),
+      .op_valid_s2      (op_valid_s2),
+      .op_slot_s2       (op_slot_s2),
+      .op_eoj_s2        (op_eoj_s2),
+      .op_repeat_s2     (op_repeat_s2),
+      .op_delta_s2      (op_delta_s2),
+      .op_patched_s2    (op_patched_s2),
+      .op_fixed_s2      (op_fixed_s2),
+      .op_first_group_s2(op_first_group_s2),
+      .op_count_s2      (op_count_s2),
+      .op_row_s2        (op_row_s2),
+      .op_row_end_s2    (op_row_end_s2),
+      .op_value_s2      (op_value_s2),
+      .op_step_s2       (op_step_s2),
+      .op_soff_s2       (op_soff_s2),
+      .op_doff_s2       (op_doff_s2),
       .seq_busy         (seq_busy)
   );
 
@@ -196,38 +246,38 @@ module hw_dec (
   wire count_short;
   wire [HW_LANES-1:0] count_mask;
   wire [HW_LANES-1:0] allow_mask;
-  wire [META_W-1:0] op_meta_s1;
+  wire [META_W-1:0] op_meta_s2;
 
-  assign count_limit = job_count[op_slot_s1*HW_COUNT_W+:HW_COUNT_W];
-  assign count_over  = !op_eoj_s1 && (op_row_end_s1 > {1'b0, count_limit});
-  assign count_short = op_eoj_s1 && (op_row_s1 < count_limit);
+  assign count_limit = job_count[op_slot_s2*HW_COUNT_W+:HW_COUNT_W];
+  assign count_over  = !op_eoj_s2 && (op_row_end_s2 > {1'b0, count_limit});
+  assign count_short = op_eoj_s2 && (op_row_s2 < count_limit);
 
   // lanes below the count that remains, exact whenever count_over is set
-  assign count_room  = count_limit[HW_LANE_CNT_W-1:0] - op_row_s1[HW_LANE_CNT_W-1:0];
+  assign count_room  = count_limit[HW_LANE_CNT_W-1:0] - op_row_s2[HW_LANE_CNT_W-1:0];
 
   genvar i;
   generate
     for (i = 0; i < HW_LANES; i = i + 1) begin : g_mask
-      assign count_mask[i] = (op_count_s1 > i);
+      assign count_mask[i] = (op_count_s2 > i);
       assign allow_mask[i] = count_over ? (count_room > i) : count_mask[i];
     end
   endgenerate
 
-  assign op_meta_s1 = {
-    op_slot_s1,
-    op_eoj_s1,
-    op_count_s1,
-    op_row_s1,
+  assign op_meta_s2 = {
+    op_slot_s2,
+    op_eoj_s2,
+    op_count_s2,
+    op_row_s2,
     count_over,
     count_short,
     count_mask,
     allow_mask,
-    op_soff_s1,
-    op_doff_s1
+    op_soff_s2,
+    op_doff_s2
   };
 
   // patch table on the buffer read path
-  wire [LANES_W-1:0] patch_data_s1;
+  wire [LANES_W-1:0] patch_data_s2;
 
   hw_dec_patch u_patch (
       .clk          (clk),
@@ -239,38 +289,38 @@ module hw_dec (
       .pt_wr_ordinal(pt_wr_ordinal),
       .pt_wr_index  (pt_wr_index),
       .pt_wr_value  (pt_wr_value),
-      .look_en      (rb_rd_en),
-      .look_half    (rb_rd_half),
-      .look_group   (rb_rd_group),
-      .op_patched_s1(op_patched_s1),
-      .patch_data_s1(patch_data_s1)
+      .look_en_s1   (rb_rd_en),
+      .look_half_s1 (rb_rd_half),
+      .look_group_s1(rb_rd_group),
+      .op_patched_s2(op_patched_s2),
+      .patch_data_s2(patch_data_s2)
   );
 
   // partial-sum tree and running sum
-  wire sum_valid_s7;
-  wire [LANES_W-1:0] sum_data_s7;
-  wire [META_W-1:0] sum_meta_s7;
+  wire sum_valid_s8;
+  wire [LANES_W-1:0] sum_data_s8;
+  wire [META_W-1:0] sum_meta_s8;
 
   hw_dec_delta #(
       .META_W(META_W)
   ) u_delta (
       .clk              (clk),
       .rst_n            (rst_n),
-      .op_valid_s1      (op_valid_s1),
-      .op_repeat_s1     (op_repeat_s1),
-      .op_delta_s1      (op_delta_s1),
-      .op_patched_s1    (op_patched_s1),
-      .op_fixed_s1      (op_fixed_s1),
-      .op_first_group_s1(op_first_group_s1),
-      .op_count_s1      (op_count_s1),
-      .op_value_s1      (op_value_s1),
-      .op_step_s1       (op_step_s1),
-      .op_meta_s1       (op_meta_s1),
+      .op_valid_s2      (op_valid_s2),
+      .op_repeat_s2     (op_repeat_s2),
+      .op_delta_s2      (op_delta_s2),
+      .op_patched_s2    (op_patched_s2),
+      .op_fixed_s2      (op_fixed_s2),
+      .op_first_group_s2(op_first_group_s2),
+      .op_count_s2      (op_count_s2),
+      .op_value_s2      (op_value_s2),
+      .op_step_s2       (op_step_s2),
+      .op_meta_s2       (op_meta_s2),
       .rb_rd_data       (rb_rd_data),
-      .patch_data_s1    (patch_data_s1),
-      .sum_valid_s7     (sum_valid_s7),
-      .sum_data_s7      (sum_data_s7),
-      .sum_meta_s7      (sum_meta_s7)
+      .patch_data_s2    (patch_data_s2),
+      .sum_valid_s8     (sum_valid_s8),
+      .sum_data_s8      (sum_data_s8),
+      .sum_meta_s8      (sum_meta_s8)
   );
 
   // width and count faults
@@ -287,18 +337,18 @@ module hw_dec (
   hw_dec_check u_check (
       .clk              (clk),
       .rst_n            (rst_n),
-      .chk_valid_s7     (sum_valid_s7),
-      .chk_data_s7      (sum_data_s7),
-      .chk_slot_s7      (sum_meta_s7[META_SLOT_LSB+:HW_SLOT_W]),
-      .chk_eoj_s7       (sum_meta_s7[META_EOJ_BIT]),
-      .chk_count_s7     (sum_meta_s7[META_COUNT_LSB+:HW_LANE_CNT_W]),
-      .chk_row_s7       (sum_meta_s7[META_ROW_LSB+:HW_COUNT_W]),
-      .chk_over_s7      (sum_meta_s7[META_OVER_BIT]),
-      .chk_short_s7     (sum_meta_s7[META_SHORT_BIT]),
-      .chk_count_mask_s7(sum_meta_s7[META_MASK_LSB+:HW_LANES]),
-      .chk_allow_mask_s7(sum_meta_s7[META_ALLOW_LSB+:HW_LANES]),
-      .chk_soff_s7      (sum_meta_s7[META_SOFF_LSB+:HW_SOFF_W]),
-      .chk_doff_s7      (sum_meta_s7[META_DOFF_LSB+:HW_DOFF_W]),
+      .chk_valid_s8     (sum_valid_s8),
+      .chk_data_s8      (sum_data_s8),
+      .chk_slot_s8      (sum_meta_s8[META_SLOT_LSB+:HW_SLOT_W]),
+      .chk_eoj_s8       (sum_meta_s8[META_EOJ_BIT]),
+      .chk_count_s8     (sum_meta_s8[META_COUNT_LSB+:HW_LANE_CNT_W]),
+      .chk_row_s8       (sum_meta_s8[META_ROW_LSB+:HW_COUNT_W]),
+      .chk_over_s8      (sum_meta_s8[META_OVER_BIT]),
+      .chk_short_s8     (sum_meta_s8[META_SHORT_BIT]),
+      .chk_count_mask_s8(sum_meta_s8[META_MASK_LSB+:HW_LANES]),
+      .chk_allow_mask_s8(sum_meta_s8[META_ALLOW_LSB+:HW_LANES]),
+      .chk_soff_s8      (sum_meta_s8[META_SOFF_LSB+:HW_SOFF_W]),
+      .chk_doff_s8      (sum_meta_s8[META_DOFF_LSB+:HW_DOFF_W]),
       .job_width        (job_width),
       .job_signed       (job_signed),
       .job_kill         (job_kill),
@@ -343,20 +393,43 @@ module hw_dec (
   );
 
   // a killed job's tokens are discarded at the head
+  wire dv_token_valid;
+  wire dv_token_ready;
+  wire [TOKEN_W-1:0] dv_token;
+  wire queue_keep;
+  wire queue_discard;
+  wire dv_take;
+
   assign queue_slot = queue_token[TOKEN_SLOT_LSB+:HW_SLOT_W];
-  assign queue_ready = dv_ready || job_kill[queue_slot];
+  assign queue_ready = dv_token_ready || job_kill[queue_slot];
   assign queue_pop = queue_valid && queue_ready;
+  assign queue_keep = queue_valid && !job_kill[queue_slot];
+  assign queue_discard = queue_valid && job_kill[queue_slot];
 
-  assign dv_valid = queue_valid && !job_kill[queue_slot];
-  assign dv_data = queue_token[TOKEN_DATA_LSB+:LANES_W];
-  assign dv_count = queue_token[TOKEN_COUNT_LSB+:HW_LANE_CNT_W];
-  assign dv_row = queue_token[TOKEN_ROW_LSB+:HW_COUNT_W];
-  assign dv_slot = queue_slot;
-  assign dv_eoj = queue_token[TOKEN_EOJ_BIT];
+  hw_skid #(
+      .WIDTH(TOKEN_W)
+  ) u_out_slice (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .skid_flush(1'b0),
+      .in_valid  (queue_keep),
+      .in_ready  (dv_token_ready),
+      .in_data   (queue_token),
+      .out_valid (dv_token_valid),
+      .out_ready (dv_ready),
+      .out_data  (dv_token)
+  );
 
-  // credits, one per group from issue until it leaves the queue or is dropped
+  assign dv_valid = dv_token_valid;
+  assign dv_data  = dv_token[TOKEN_DATA_LSB+:LANES_W];
+  assign dv_count = dv_token[TOKEN_COUNT_LSB+:HW_LANE_CNT_W];
+  assign dv_row   = dv_token[TOKEN_ROW_LSB+:HW_COUNT_W];
+  assign dv_slot  = dv_token[TOKEN_SLOT_LSB+:HW_SLOT_W];
+  assign dv_eoj   = dv_token[TOKEN_EOJ_BIT];
+  assign dv_take  = dv_valid && dv_ready;
+
+  // queue credits, one per group from issue until it leaves the queue or is dropped
   reg [CREDIT_W-1:0] credit_used_q;
-  reg [CREDIT_W-1:0] credit_held_q [0:HW_SLOTS-1];
 
   assign credit_ok = (credit_used_q < QUEUE_DEPTH);
 
@@ -369,27 +442,42 @@ module hw_dec (
     end
   end
 
+  // groups held per slot, from issue until they leave on dv or are dropped or discarded
+  reg [CREDIT_W-1:0] credit_held_q[0:HW_SLOTS-1];
+  reg [RUN_HELD_W-1:0] run_held_q[0:HW_SLOTS-1];
+
   genvar s;
   generate
     for (s = 0; s < HW_SLOTS; s = s + 1) begin : g_slot
       wire slot_issue;
       wire slot_drop;
-      wire slot_pop;
+      wire slot_discard;
+      wire slot_sent;
+      wire slot_run_in;
+      wire slot_run_out;
 
       assign slot_issue = issue && (issue_slot == s);
-      assign slot_drop  = drop && (drop_slot == s);
-      assign slot_pop   = queue_pop && (queue_slot == s);
+      assign slot_drop = drop && (drop_slot == s);
+      assign slot_discard = queue_discard && (queue_slot == s);
+      assign slot_sent = dv_take && (dv_slot == s);
+      assign slot_run_in = rc_take && (rc_slot == s);
+      assign slot_run_out = run_take && (run_slot == s);
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           credit_held_q[s] <= {CREDIT_W{1'b0}};
+          run_held_q[s] <= {RUN_HELD_W{1'b0}};
         end else begin
           credit_held_q[s] <= credit_held_q[s] + {{(CREDIT_W - 1) {1'b0}}, slot_issue} -
-              {{(CREDIT_W - 1) {1'b0}}, slot_drop} - {{(CREDIT_W - 1) {1'b0}}, slot_pop};
+              {{(CREDIT_W - 1) {1'b0}}, slot_drop} - {{(CREDIT_W - 1) {1'b0}}, slot_discard} -
+              {{(CREDIT_W - 1) {1'b0}}, slot_sent};
+          run_held_q[s] <= run_held_q[s] + {{(RUN_HELD_W - 1) {1'b0}}, slot_run_in} -
+              {{(RUN_HELD_W - 1) {1'b0}}, slot_run_out};
         end
       end
 
-      assign dec_busy[s] = seq_busy[s] || err_held[s] || (credit_held_q[s] != {CREDIT_W{1'b0}});
+      assign dec_busy[s] = seq_busy[s] || err_held[s] || (credit_held_q[s] != {CREDIT_W{1'b0}}) ||
+          (run_held_q[s] != {RUN_HELD_W{1'b0}});
     end
   endgenerate
 

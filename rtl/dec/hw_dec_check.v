@@ -1,18 +1,18 @@
 module hw_dec_check (
     clk,
     rst_n,
-    chk_valid_s7,
-    chk_data_s7,
-    chk_slot_s7,
-    chk_eoj_s7,
-    chk_count_s7,
-    chk_row_s7,
-    chk_over_s7,
-    chk_short_s7,
-    chk_count_mask_s7,
-    chk_allow_mask_s7,
-    chk_soff_s7,
-    chk_doff_s7,
+    chk_valid_s8,
+    chk_data_s8,
+    chk_slot_s8,
+    chk_eoj_s8,
+    chk_count_s8,
+    chk_row_s8,
+    chk_over_s8,
+    chk_short_s8,
+    chk_count_mask_s8,
+    chk_allow_mask_s8,
+    chk_soff_s8,
+    chk_doff_s8,
     job_width,
     job_signed,
     job_kill,
@@ -43,18 +43,18 @@ module hw_dec_check (
 
   input wire clk;
   input wire rst_n;
-  input wire chk_valid_s7;
-  input wire [LANES_W-1:0] chk_data_s7;
-  input wire [HW_SLOT_W-1:0] chk_slot_s7;
-  input wire chk_eoj_s7;
-  input wire [HW_LANE_CNT_W-1:0] chk_count_s7;
-  input wire [HW_COUNT_W-1:0] chk_row_s7;
-  input wire chk_over_s7;
-  input wire chk_short_s7;
-  input wire [HW_LANES-1:0] chk_count_mask_s7;
-  input wire [HW_LANES-1:0] chk_allow_mask_s7;
-  input wire [HW_SOFF_W-1:0] chk_soff_s7;
-  input wire [HW_DOFF_W-1:0] chk_doff_s7;
+  input wire chk_valid_s8;
+  input wire [LANES_W-1:0] chk_data_s8;
+  input wire [HW_SLOT_W-1:0] chk_slot_s8;
+  input wire chk_eoj_s8;
+  input wire [HW_LANE_CNT_W-1:0] chk_count_s8;
+  input wire [HW_COUNT_W-1:0] chk_row_s8;
+  input wire chk_over_s8;
+  input wire chk_short_s8;
+  input wire [HW_LANES-1:0] chk_count_mask_s8;
+  input wire [HW_LANES-1:0] chk_allow_mask_s8;
+  input wire [HW_SOFF_W-1:0] chk_soff_s8;
+  input wire [HW_DOFF_W-1:0] chk_doff_s8;
   input wire [HW_SLOTS*2-1:0] job_width;
   input wire [HW_SLOTS-1:0] job_signed;
   input wire [HW_SLOTS-1:0] job_kill;
@@ -84,8 +84,8 @@ module hw_dec_check (
   wire fault;
   wire [7:0] fault_code;
 
-  assign width_code   = job_width[chk_slot_s7*2+:2];
-  assign width_signed = job_signed[chk_slot_s7];
+  assign width_code   = job_width[chk_slot_s8*2+:2];
+  assign width_signed = job_signed[chk_slot_s8];
 
   // high bits that must be all clear, or all set for a signed value
   always @(*) begin
@@ -102,29 +102,29 @@ module hw_dec_check (
     for (i = 0; i < HW_LANES; i = i + 1) begin : g_lane
       wire [HW_VALUE_W-1:0] lane_high;
 
-      assign lane_high = chk_data_s7[i*HW_VALUE_W+:HW_VALUE_W] & high_mask;
-      assign lane_width_fail[i] = chk_allow_mask_s7[i] && (lane_high != {HW_VALUE_W{1'b0}}) &&
+      assign lane_high = chk_data_s8[i*HW_VALUE_W+:HW_VALUE_W] & high_mask;
+      assign lane_width_fail[i] = chk_allow_mask_s8[i] && (lane_high != {HW_VALUE_W{1'b0}}) &&
           !(width_signed && (lane_high == high_mask));
       assign push_data[i*HW_VALUE_W+:HW_VALUE_W] =
-          chk_data_s7[i*HW_VALUE_W+:HW_VALUE_W] & {HW_VALUE_W{chk_count_mask_s7[i]}};
+          chk_data_s8[i*HW_VALUE_W+:HW_VALUE_W] & {HW_VALUE_W{chk_count_mask_s8[i]}};
     end
   endgenerate
 
   // first fault in value order wins
   assign width_fail = |lane_width_fail;
-  assign fault = width_fail || chk_over_s7 || chk_short_s7;
-  assign fault_code = width_fail ? ERR_DEC_WIDTH : chk_over_s7 ? ERR_DEC_COUNT_OVER :
+  assign fault = width_fail || chk_over_s8 || chk_short_s8;
+  assign fault_code = width_fail ? ERR_DEC_WIDTH : chk_over_s8 ? ERR_DEC_COUNT_OVER :
       ERR_DEC_COUNT_SHORT;
 
   // values of a killed or failed job are dropped
-  assign job_live = chk_valid_s7 && !job_kill[chk_slot_s7] && !err_q[chk_slot_s7];
+  assign job_live = chk_valid_s8 && !job_kill[chk_slot_s8] && !err_q[chk_slot_s8];
   assign push_valid = job_live && !fault;
-  assign push_count = chk_count_s7;
-  assign push_row = chk_row_s7;
-  assign push_slot = chk_slot_s7;
-  assign push_eoj = chk_eoj_s7;
-  assign drop = chk_valid_s7 && !push_valid;
-  assign drop_slot = chk_slot_s7;
+  assign push_count = chk_count_s8;
+  assign push_row = chk_row_s8;
+  assign push_slot = chk_slot_s8;
+  assign push_eoj = chk_eoj_s8;
+  assign drop = chk_valid_s8 && !push_valid;
+  assign drop_slot = chk_slot_s8;
   assign err_held = err_q;
 
   genvar s;
@@ -135,7 +135,7 @@ module hw_dec_check (
           err_q[s] <= 1'b0;
         end else if (job_kill[s]) begin
           err_q[s] <= 1'b0;
-        end else if (job_live && fault && (chk_slot_s7 == s)) begin
+        end else if (job_live && fault && (chk_slot_s8 == s)) begin
           err_q[s] <= 1'b1;
         end
       end
@@ -153,10 +153,10 @@ module hw_dec_check (
     end else begin
       dec_err_valid <= job_live && fault;
       if (job_live && fault) begin
-        dec_err_slot <= chk_slot_s7;
+        dec_err_slot <= chk_slot_s8;
         dec_err_code <= fault_code;
-        dec_err_soff <= chk_soff_s7;
-        dec_err_doff <= chk_doff_s7;
+        dec_err_soff <= chk_soff_s8;
+        dec_err_doff <= chk_doff_s8;
       end
     end
   end

@@ -3,21 +3,21 @@ module hw_dec_delta #(
 ) (
     clk,
     rst_n,
-    op_valid_s1,
-    op_repeat_s1,
-    op_delta_s1,
-    op_patched_s1,
-    op_fixed_s1,
-    op_first_group_s1,
-    op_count_s1,
-    op_value_s1,
-    op_step_s1,
-    op_meta_s1,
+    op_valid_s2,
+    op_repeat_s2,
+    op_delta_s2,
+    op_patched_s2,
+    op_fixed_s2,
+    op_first_group_s2,
+    op_count_s2,
+    op_value_s2,
+    op_step_s2,
+    op_meta_s2,
     rb_rd_data,
-    patch_data_s1,
-    sum_valid_s7,
-    sum_data_s7,
-    sum_meta_s7
+    patch_data_s2,
+    sum_valid_s8,
+    sum_data_s8,
+    sum_meta_s8
 );
 
   // shared definitions, most of them unused in this unit
@@ -31,30 +31,30 @@ module hw_dec_delta #(
 
   input wire clk;
   input wire rst_n;
-  input wire op_valid_s1;
-  input wire op_repeat_s1;
-  input wire op_delta_s1;
-  input wire op_patched_s1;
-  input wire op_fixed_s1;
-  input wire op_first_group_s1;
-  input wire [HW_LANE_CNT_W-1:0] op_count_s1;
-  input wire [HW_VALUE_W-1:0] op_value_s1;
-  input wire [HW_VALUE_W-1:0] op_step_s1;
-  input wire [META_W-1:0] op_meta_s1;
+  input wire op_valid_s2;
+  input wire op_repeat_s2;
+  input wire op_delta_s2;
+  input wire op_patched_s2;
+  input wire op_fixed_s2;
+  input wire op_first_group_s2;
+  input wire [HW_LANE_CNT_W-1:0] op_count_s2;
+  input wire [HW_VALUE_W-1:0] op_value_s2;
+  input wire [HW_VALUE_W-1:0] op_step_s2;
+  input wire [META_W-1:0] op_meta_s2;
   input wire [LANES_W-1:0] rb_rd_data;
-  input wire [LANES_W-1:0] patch_data_s1;
-  output reg sum_valid_s7;
-  output reg [LANES_W-1:0] sum_data_s7;
-  output reg [META_W-1:0] sum_meta_s7;
+  input wire [LANES_W-1:0] patch_data_s2;
+  output reg sum_valid_s8;
+  output reg [LANES_W-1:0] sum_data_s8;
+  output reg [META_W-1:0] sum_meta_s8;
 
   // lane inputs
-  reg lane_valid_s2;
-  reg lane_delta_s2;
-  reg lane_first_group_s2;
-  reg lane_patched_s2;
-  reg [HW_VALUE_W-1:0] lane_base_s2;
-  reg [LANES_W-1:0] lane_data_s2;
-  reg [META_W-1:0] lane_meta_s2;
+  reg lane_valid_s3;
+  reg lane_delta_s3;
+  reg lane_first_group_s3;
+  reg lane_patched_s3;
+  reg [HW_VALUE_W-1:0] lane_base_s3;
+  reg [LANES_W-1:0] lane_data_s3;
+  reg [META_W-1:0] lane_meta_s3;
   wire [LANES_W-1:0] lane_data_d;
 
   genvar i;
@@ -65,32 +65,32 @@ module hw_dec_delta #(
       wire lane_takes_value;
       wire lane_takes_step;
 
-      assign lane_active = (op_count_s1 > i);
-      assign lane_takes_value = op_repeat_s1 || (op_delta_s1 && op_first_group_s1 && (i == 0));
-      assign lane_takes_step = op_delta_s1 && ((op_first_group_s1 && (i == 1)) || op_fixed_s1);
+      assign lane_active = (op_count_s2 > i);
+      assign lane_takes_value = op_repeat_s2 || (op_delta_s2 && op_first_group_s2 && (i == 0));
+      assign lane_takes_step = op_delta_s2 && ((op_first_group_s2 && (i == 1)) || op_fixed_s2);
 
       assign lane_data_d[i*HW_VALUE_W+:HW_VALUE_W] = !lane_active ? {HW_VALUE_W{1'b0}} :
-          lane_takes_value ? op_value_s1 : lane_takes_step ? op_step_s1 :
-          rb_rd_data[i*HW_VALUE_W+:HW_VALUE_W] | patch_data_s1[i*HW_VALUE_W+:HW_VALUE_W];
+          lane_takes_value ? op_value_s2 : lane_takes_step ? op_step_s2 :
+          rb_rd_data[i*HW_VALUE_W+:HW_VALUE_W] | patch_data_s2[i*HW_VALUE_W+:HW_VALUE_W];
     end
   endgenerate
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      lane_valid_s2 <= 1'b0;
+      lane_valid_s3 <= 1'b0;
     end else begin
-      lane_valid_s2 <= op_valid_s1;
+      lane_valid_s3 <= op_valid_s2;
     end
   end
 
   always @(posedge clk) begin
-    if (op_valid_s1) begin
-      lane_delta_s2 <= op_delta_s1;
-      lane_first_group_s2 <= op_first_group_s1;
-      lane_patched_s2 <= op_patched_s1;
-      lane_base_s2 <= op_value_s1;
-      lane_data_s2 <= lane_data_d;
-      lane_meta_s2 <= op_meta_s1;
+    if (op_valid_s2) begin
+      lane_delta_s3 <= op_delta_s2;
+      lane_first_group_s3 <= op_first_group_s2;
+      lane_patched_s3 <= op_patched_s2;
+      lane_base_s3 <= op_value_s2;
+      lane_data_s3 <= lane_data_d;
+      lane_meta_s3 <= op_meta_s2;
     end
   end
 
@@ -101,11 +101,11 @@ module hw_dec_delta #(
   wire [LANES_W-1:0] tree_data[0:TREE_LEVELS];
   wire [META_W-1:0] tree_meta[0:TREE_LEVELS];
 
-  assign tree_valid[0] = lane_valid_s2;
-  assign tree_delta[0] = lane_delta_s2;
-  assign tree_first_group[0] = lane_first_group_s2;
-  assign tree_data[0] = lane_data_s2;
-  assign tree_meta[0] = lane_meta_s2;
+  assign tree_valid[0] = lane_valid_s3;
+  assign tree_delta[0] = lane_delta_s3;
+  assign tree_first_group[0] = lane_first_group_s3;
+  assign tree_data[0] = lane_data_s3;
+  assign tree_meta[0] = lane_meta_s3;
 
   generate
     for (k = 0; k < TREE_LEVELS; k = k + 1) begin : g_level
@@ -122,7 +122,7 @@ module hw_dec_delta #(
         if ((i < DISTANCE) && (k == 0)) begin : g_base
           wire [HW_VALUE_W-1:0] base_addend;
 
-          assign base_addend = lane_patched_s2 ? lane_base_s2 : {HW_VALUE_W{1'b0}};
+          assign base_addend = lane_patched_s3 ? lane_base_s3 : {HW_VALUE_W{1'b0}};
           assign level_sum[i*HW_VALUE_W+:HW_VALUE_W] =
               tree_data[k][i*HW_VALUE_W+:HW_VALUE_W] + base_addend;
         end else if (i < DISTANCE) begin : g_pass
@@ -132,7 +132,7 @@ module hw_dec_delta #(
 
           if (k == 0) begin : g_first
             assign addend = tree_delta[k] ? tree_data[k][(i-DISTANCE)*HW_VALUE_W+:HW_VALUE_W] :
-                lane_patched_s2 ? lane_base_s2 : {HW_VALUE_W{1'b0}};
+                lane_patched_s3 ? lane_base_s3 : {HW_VALUE_W{1'b0}};
           end else begin : g_later
             assign addend = tree_delta[k] ? tree_data[k][(i-DISTANCE)*HW_VALUE_W+:HW_VALUE_W] :
                 {HW_VALUE_W{1'b0}};
@@ -185,9 +185,9 @@ module hw_dec_delta #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       run_sum_q <= {HW_VALUE_W{1'b0}};
-      sum_valid_s7 <= 1'b0;
+      sum_valid_s8 <= 1'b0;
     end else begin
-      sum_valid_s7 <= tree_valid[TREE_LEVELS];
+      sum_valid_s8 <= tree_valid[TREE_LEVELS];
       if (tree_valid[TREE_LEVELS] && tree_delta[TREE_LEVELS]) begin
         run_sum_q <= run_data[LAST_LANE*HW_VALUE_W+:HW_VALUE_W];
       end
@@ -196,8 +196,8 @@ module hw_dec_delta #(
 
   always @(posedge clk) begin
     if (tree_valid[TREE_LEVELS]) begin
-      sum_data_s7 <= run_data;
-      sum_meta_s7 <= tree_meta[TREE_LEVELS];
+      sum_data_s8 <= run_data;
+      sum_meta_s8 <= tree_meta[TREE_LEVELS];
     end
   end
 

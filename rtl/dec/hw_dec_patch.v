@@ -8,11 +8,11 @@ module hw_dec_patch (
     pt_wr_ordinal,
     pt_wr_index,
     pt_wr_value,
-    look_en,
-    look_half,
-    look_group,
-    op_patched_s1,
-    patch_data_s1
+    look_en_s1,
+    look_half_s1,
+    look_group_s1,
+    op_patched_s2,
+    patch_data_s2
 );
 
   // shared definitions, most of them unused in this unit
@@ -23,12 +23,15 @@ module hw_dec_patch (
 
   localparam PT_ORDINAL_W = 5;
   localparam PT_INDEX_W = 9;
-  localparam PT_ENTRIES = 32;
   localparam LANE_W = 4;
   localparam HALVES = 2;
+  localparam ROWS = 2;
+  localparam BANK_DEPTH = HALVES * ROWS;
+  localparam BANK_ADDR_W = 2;
+  localparam ENTRY_W = LANE_W + HW_VALUE_W;
+  localparam WRITE_W = PT_INDEX_W + HW_VALUE_W;
   localparam LANES_W = HW_LANES * HW_VALUE_W;
-  localparam MASK_ROWS = HALVES * RB_GROUPS;
-  localparam VALUE_ROWS = HALVES * PT_ENTRIES;
+  localparam COUNT_W = LANE_W + 1;
 
   input wire clk;
   input wire rst_n;
@@ -39,126 +42,235 @@ module hw_dec_patch (
   input wire [HW_LANES*PT_ORDINAL_W-1:0] pt_wr_ordinal;
   input wire [HW_LANES*PT_INDEX_W-1:0] pt_wr_index;
   input wire [LANES_W-1:0] pt_wr_value;
-  input wire look_en;
-  input wire look_half;
-  input wire [RB_GROUP_W-1:0] look_group;
-  input wire op_patched_s1;
-  output wire [LANES_W-1:0] patch_data_s1;
+  input wire look_en_s1;
+  input wire look_half_s1;
+  input wire [RB_GROUP_W-1:0] look_group_s1;
+  input wire op_patched_s2;
+  output wire [LANES_W-1:0] patch_data_s2;
 
-  // group masks, cleared by the first write of each patch list
-  reg [  HW_LANES-1:0] mask_q [ 0:MASK_ROWS-1];
-  reg [HW_VALUE_W-1:0] value_q[0:VALUE_ROWS-1];
-
-  genvar gr;
-  genvar gl;
-  genvar ge;
-  generate
-    for (gr = 0; gr < RB_GROUPS; gr = gr + 1) begin : g_group
-      wire [HW_LANES-1:0] hits;
-
-      for (gl = 0; gl < HW_LANES; gl = gl + 1) begin : g_bit
-        wire [HW_LANES-1:0] lane_hits;
-        genvar gw;
-        for (gw = 0; gw < HW_LANES; gw = gw + 1) begin : g_writer
-          assign lane_hits[gw] = pt_wr_lanes[gw] &&
-              (pt_wr_index[gw*PT_INDEX_W+:PT_INDEX_W] == {gr[RB_GROUP_W-1:0], gl[LANE_W-1:0]});
-        end
-        assign hits[gl] = |lane_hits;
-      end
-
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          mask_q[gr] <= {HW_LANES{1'b0}};
-          mask_q[RB_GROUPS+gr] <= {HW_LANES{1'b0}};
-        end else if (pt_wr_valid) begin
-          if (pt_wr_half) begin
-            mask_q[RB_GROUPS+gr] <= hits | (pt_wr_clear ? {HW_LANES{1'b0}} : mask_q[RB_GROUPS+gr]);
-          end else begin
-            mask_q[gr] <= hits | (pt_wr_clear ? {HW_LANES{1'b0}} : mask_q[gr]);
-          end
-        end
-      end
+  // The list of a half is held in ordinal order, ordinal o in bank o[3:0] and row o[4]. A step
+  // writes consecutive ordinals, and a group reads a window of 16 from its first ordinal, so
+  // every bank takes at most one entry of either.
+  function bank_row;
+    input [PT_ORDINAL_W-1:0] first;
+    input integer bank;
+    begin
+      bank_row = first[PT_ORDINAL_W-1] ^ (bank < first[LANE_W-1:0]);
     end
+  endfunction
 
-    // shifted patches by ordinal, at most one writer lane per entry
-    for (ge = 0; ge < PT_ENTRIES; ge = ge + 1) begin : g_entry
-      wire [HW_LANES-1:0] picks;
-      reg [HW_VALUE_W-1:0] picked;
-      integer w;
-
-      for (gl = 0; gl < HW_LANES; gl = gl + 1) begin : g_pick
-        assign picks[gl] = pt_wr_lanes[gl] &&
-            (pt_wr_ordinal[gl*PT_ORDINAL_W+:PT_ORDINAL_W] == ge[PT_ORDINAL_W-1:0]);
-      end
-
-      always @(*) begin
-        picked = {HW_VALUE_W{1'b0}};
-        for (w = 0; w < HW_LANES; w = w + 1) begin
-          picked = picked | (pt_wr_value[w*HW_VALUE_W+:HW_VALUE_W] & {HW_VALUE_W{picks[w]}});
-        end
-      end
-
-      always @(posedge clk) begin
-        if (pt_wr_valid && |picks) begin
-          value_q[{pt_wr_half, ge[PT_ORDINAL_W-1:0]}] <= picked;
-        end
-      end
-    end
-  endgenerate
-
-  // group lookup with the buffer read
-  // groups are read in order from 0, so the ordinal of a group's first patch is a running count
-  wire [HW_LANES-1:0] look_mask = mask_q[{look_half, look_group}];
-  wire look_first = look_group == {RB_GROUP_W{1'b0}};
-  reg [PT_ORDINAL_W-1:0] next_ordinal_q;
-  wire [PT_ORDINAL_W-1:0] look_base = look_first ? {PT_ORDINAL_W{1'b0}} : next_ordinal_q;
-  reg [HW_LANES*PT_ORDINAL_W-1:0] look_ordinal;
-  reg [PT_ORDINAL_W-1:0] look_rank;
+  // unpatched lanes below each written lane
+  reg [HW_LANES*LANE_W-1:0] write_gap;
+  reg [LANE_W-1:0] gap_count;
+  reg [PT_ORDINAL_W-1:0] write_first;
   integer l;
 
   always @(*) begin
-    look_rank = look_base;
+    gap_count = {LANE_W{1'b0}};
     for (l = 0; l < HW_LANES; l = l + 1) begin
-      look_ordinal[l*PT_ORDINAL_W+:PT_ORDINAL_W] = look_rank;
-      look_rank = look_rank + {{(PT_ORDINAL_W - 1) {1'b0}}, look_mask[l]};
+      write_gap[l*LANE_W+:LANE_W] = gap_count;
+      gap_count = gap_count + {{(LANE_W - 1) {1'b0}}, !pt_wr_lanes[l]};
+    end
+  end
+
+  // ordinal of the lowest written lane
+  always @(*) begin
+    write_first = {PT_ORDINAL_W{1'b0}};
+    for (l = HW_LANES - 1; l >= 0; l = l - 1) begin
+      if (pt_wr_lanes[l]) begin
+        write_first = pt_wr_ordinal[l*PT_ORDINAL_W+:PT_ORDINAL_W];
+      end
+    end
+  end
+
+  // compact the written lanes, then turn them onto their banks
+  wire [HW_LANES*WRITE_W-1:0] write_entries;
+  wire [HW_LANES-1:0] packed_valid;
+  wire [HW_LANES*WRITE_W-1:0] packed_entries;
+  wire [HW_LANES-1:0] bank_valid;
+  wire [HW_LANES*WRITE_W-1:0] bank_entries;
+
+  genvar b;
+  generate
+    for (b = 0; b < HW_LANES; b = b + 1) begin : g_write_entry
+      assign write_entries[b*WRITE_W+:WRITE_W] = {
+        pt_wr_index[b*PT_INDEX_W+:PT_INDEX_W], pt_wr_value[b*HW_VALUE_W+:HW_VALUE_W]
+      };
+    end
+  endgenerate
+
+  hw_dec_route #(
+      .WIDTH(WRITE_W),
+      .UP   (0),
+      .WRAP (0)
+  ) u_write_pack (
+      .route_valid_in (pt_wr_lanes),
+      .route_shift_in (write_gap),
+      .route_data_in  (write_entries),
+      .route_valid_out(packed_valid),
+      .route_data_out (packed_entries)
+  );
+
+  hw_dec_route #(
+      .WIDTH(WRITE_W),
+      .UP   (1),
+      .WRAP (1)
+  ) u_write_turn (
+      .route_valid_in (packed_valid),
+      .route_shift_in ({HW_LANES{write_first[LANE_W-1:0]}}),
+      .route_data_in  (packed_entries),
+      .route_valid_out(bank_valid),
+      .route_data_out (bank_entries)
+  );
+
+  // entry flags and groups per half, row and bank
+  wire [HALVES*ROWS*HW_LANES-1:0] entry_valid;
+  wire [HALVES*ROWS*HW_LANES*RB_GROUP_W-1:0] entry_group;
+
+  // window of the group, read from the bank rows of its first ordinal
+  reg [PT_ORDINAL_W-1:0] next_ordinal_q;
+  wire look_first = look_group_s1 == {RB_GROUP_W{1'b0}};
+  wire [PT_ORDINAL_W-1:0] look_base = look_first ? {PT_ORDINAL_W{1'b0}} : next_ordinal_q;
+  wire [HW_LANES-1:0] look_member;
+  wire [HW_LANES*ENTRY_W-1:0] bank_data_s2;
+  reg [COUNT_W-1:0] look_count;
+
+  genvar h;
+  genvar r;
+  generate
+    for (b = 0; b < HW_LANES; b = b + 1) begin : g_bank
+      wire write_row = bank_row(write_first, b);
+      wire write_en = pt_wr_valid && bank_valid[b];
+      wire look_row = bank_row(look_base, b);
+      wire [PT_INDEX_W-1:0] write_index = bank_entries[b*WRITE_W+HW_VALUE_W+:PT_INDEX_W];
+
+      for (h = 0; h < HALVES; h = h + 1) begin : g_half
+        for (r = 0; r < ROWS; r = r + 1) begin : g_row
+          localparam integer ENTRY = (h * ROWS + r) * HW_LANES + b;
+
+          reg valid_q;
+          reg [RB_GROUP_W-1:0] group_q;
+          wire hit = write_en && (pt_wr_half == h) && (write_row == r);
+
+          // a list starts with a clear of its half
+          always @(posedge clk or negedge rst_n) begin
+            if (!rst_n) begin
+              valid_q <= 1'b0;
+            end else if (pt_wr_valid && (pt_wr_half == h)) begin
+              valid_q <= hit || (valid_q && !pt_wr_clear);
+            end
+          end
+
+          always @(posedge clk) begin
+            if (hit) begin
+              group_q <= write_index[PT_INDEX_W-1:LANE_W];
+            end
+          end
+
+          assign entry_valid[ENTRY] = valid_q;
+          assign entry_group[ENTRY*RB_GROUP_W+:RB_GROUP_W] = group_q;
+        end
+      end
+
+      wire [BANK_ADDR_W-1:0] look_addr = {look_half_s1, look_row};
+      wire [BANK_ADDR_W+LANE_W-1:0] look_entry = {look_addr, b[LANE_W-1:0]};
+
+      assign look_member[b] = entry_valid[look_entry] &&
+          (entry_group[look_entry*RB_GROUP_W+:RB_GROUP_W] == look_group_s1);
+
+      hw_ram_1r1w #(
+          .WIDTH (ENTRY_W),
+          .DEPTH (BANK_DEPTH),
+          .ADDR_W(BANK_ADDR_W)
+      ) u_bank (
+          .clk      (clk),
+          .ram_we   (write_en),
+          .ram_waddr({pt_wr_half, write_row}),
+          .ram_wdata({bank_entries[b*WRITE_W+:HW_VALUE_W], write_index[LANE_W-1:0]}),
+          .ram_re   (look_en_s1),
+          .ram_raddr(look_addr),
+          .ram_rdata(bank_data_s2[b*ENTRY_W+:ENTRY_W])
+      );
+    end
+  endgenerate
+
+  // groups are read in order from 0, so the next group starts past this one's patches
+  always @(*) begin
+    look_count = {COUNT_W{1'b0}};
+    for (l = 0; l < HW_LANES; l = l + 1) begin
+      look_count = look_count + {{(COUNT_W - 1) {1'b0}}, look_member[l]};
     end
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       next_ordinal_q <= {PT_ORDINAL_W{1'b0}};
-    end else if (look_en) begin
-      next_ordinal_q <= look_rank;
+    end else if (look_en_s1) begin
+      next_ordinal_q <= look_base + look_count;
     end
   end
 
-  reg look_half_s1;
-  reg [HW_LANES-1:0] look_mask_s1;
-  reg [HW_LANES*PT_ORDINAL_W-1:0] look_ordinal_s1;
+  reg [HW_LANES-1:0] look_member_s2;
+  reg [  LANE_W-1:0] look_shift_s2;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      look_mask_s1 <= {HW_LANES{1'b0}};
-    end else if (look_en) begin
-      look_mask_s1 <= look_mask;
+      look_member_s2 <= {HW_LANES{1'b0}};
+    end else if (look_en_s1) begin
+      look_member_s2 <= look_member;
     end
   end
 
   always @(posedge clk) begin
-    if (look_en) begin
-      look_half_s1 <= look_half;
-      look_ordinal_s1 <= look_ordinal;
+    if (look_en_s1) begin
+      look_shift_s2 <= look_base[LANE_W-1:0];
     end
   end
 
+  // turn the window to start at bank 0, then spread each patch up onto its lane
+  wire [HW_LANES-1:0] window_valid;
+  wire [HW_LANES*ENTRY_W-1:0] window_entries;
+  wire [LANES_W-1:0] window_data;
+  wire [HW_LANES*LANE_W-1:0] window_rise;
+  wire [HW_LANES-1:0] spread_valid;
+  wire [LANES_W-1:0] spread_data;
+
+  hw_dec_route #(
+      .WIDTH(ENTRY_W),
+      .UP   (0),
+      .WRAP (1)
+  ) u_window (
+      .route_valid_in (look_member_s2),
+      .route_shift_in ({HW_LANES{look_shift_s2}}),
+      .route_data_in  (bank_data_s2),
+      .route_valid_out(window_valid),
+      .route_data_out (window_entries)
+  );
+
+  generate
+    for (b = 0; b < HW_LANES; b = b + 1) begin : g_rise
+      assign window_data[b*HW_VALUE_W+:HW_VALUE_W] = window_entries[b*ENTRY_W+LANE_W+:HW_VALUE_W];
+      assign window_rise[b*LANE_W+:LANE_W] = window_entries[b*ENTRY_W+:LANE_W] - b[LANE_W-1:0];
+    end
+  endgenerate
+
+  hw_dec_route #(
+      .WIDTH(HW_VALUE_W),
+      .UP   (1),
+      .WRAP (0)
+  ) u_spread (
+      .route_valid_in (window_valid),
+      .route_shift_in (window_rise),
+      .route_data_in  (window_data),
+      .route_valid_out(spread_valid),
+      .route_data_out (spread_data)
+  );
+
   // merge, one patch per lane
   generate
-    for (gl = 0; gl < HW_LANES; gl = gl + 1) begin : g_merge
-      wire [HW_VALUE_W-1:0] lane_patch;
-
-      assign lane_patch = value_q[{look_half_s1, look_ordinal_s1[gl*PT_ORDINAL_W+:PT_ORDINAL_W]}];
-      assign patch_data_s1[gl*HW_VALUE_W+:HW_VALUE_W] = lane_patch &
-          {HW_VALUE_W{op_patched_s1 && look_mask_s1[gl]}};
+    for (b = 0; b < HW_LANES; b = b + 1) begin : g_merge
+      assign patch_data_s2[b*HW_VALUE_W+:HW_VALUE_W] = spread_data[b*HW_VALUE_W+:HW_VALUE_W] &
+          {HW_VALUE_W{op_patched_s2 && spread_valid[b]}};
     end
   endgenerate
 

@@ -22,21 +22,21 @@ module hw_dec_seq (
     rb_release_half,
     issue,
     issue_slot,
-    op_valid_s1,
-    op_slot_s1,
-    op_eoj_s1,
-    op_repeat_s1,
-    op_delta_s1,
-    op_patched_s1,
-    op_fixed_s1,
-    op_first_group_s1,
-    op_count_s1,
-    op_row_s1,
-    op_row_end_s1,
-    op_value_s1,
-    op_step_s1,
-    op_soff_s1,
-    op_doff_s1,
+    op_valid_s2,
+    op_slot_s2,
+    op_eoj_s2,
+    op_repeat_s2,
+    op_delta_s2,
+    op_patched_s2,
+    op_fixed_s2,
+    op_first_group_s2,
+    op_count_s2,
+    op_row_s2,
+    op_row_end_s2,
+    op_value_s2,
+    op_step_s2,
+    op_soff_s2,
+    op_doff_s2,
     seq_busy
 );
 
@@ -72,22 +72,39 @@ module hw_dec_seq (
   output wire rb_release_half;
   output wire issue;
   output wire [HW_SLOT_W-1:0] issue_slot;
-  output reg op_valid_s1;
-  output reg [HW_SLOT_W-1:0] op_slot_s1;
-  output reg op_eoj_s1;
-  output reg op_repeat_s1;
-  output reg op_delta_s1;
-  output reg op_patched_s1;
-  output reg op_fixed_s1;
-  output reg op_first_group_s1;
-  output reg [HW_LANE_CNT_W-1:0] op_count_s1;
-  output reg [HW_COUNT_W-1:0] op_row_s1;
-  output reg [ROW_END_W-1:0] op_row_end_s1;
-  output reg [HW_VALUE_W-1:0] op_value_s1;
-  output reg [HW_VALUE_W-1:0] op_step_s1;
-  output reg [HW_SOFF_W-1:0] op_soff_s1;
-  output reg [HW_DOFF_W-1:0] op_doff_s1;
+  output reg op_valid_s2;
+  output reg [HW_SLOT_W-1:0] op_slot_s2;
+  output reg op_eoj_s2;
+  output reg op_repeat_s2;
+  output reg op_delta_s2;
+  output reg op_patched_s2;
+  output reg op_fixed_s2;
+  output reg op_first_group_s2;
+  output reg [HW_LANE_CNT_W-1:0] op_count_s2;
+  output reg [HW_COUNT_W-1:0] op_row_s2;
+  output reg [ROW_END_W-1:0] op_row_end_s2;
+  output reg [HW_VALUE_W-1:0] op_value_s2;
+  output reg [HW_VALUE_W-1:0] op_step_s2;
+  output reg [HW_SOFF_W-1:0] op_soff_s2;
+  output reg [HW_DOFF_W-1:0] op_doff_s2;
   output wire [HW_SLOTS-1:0] seq_busy;
+
+  // issued group while its buffer read is sent
+  reg op_valid_s1;
+  reg [HW_SLOT_W-1:0] op_slot_s1;
+  reg op_eoj_s1;
+  reg op_repeat_s1;
+  reg op_delta_s1;
+  reg op_patched_s1;
+  reg op_fixed_s1;
+  reg op_first_group_s1;
+  reg [HW_LANE_CNT_W-1:0] op_count_s1;
+  reg [HW_COUNT_W-1:0] op_row_s1;
+  reg [ROW_END_W-1:0] op_row_end_s1;
+  reg [HW_VALUE_W-1:0] op_value_s1;
+  reg [HW_VALUE_W-1:0] op_step_s1;
+  reg [HW_SOFF_W-1:0] op_soff_s1;
+  reg [HW_DOFF_W-1:0] op_doff_s1;
 
   // current run command
   reg cmd_valid_q;
@@ -104,6 +121,12 @@ module hw_dec_seq (
   reg [HW_VALUE_W-1:0] cmd_delta_q;
   reg [HW_SOFF_W-1:0] cmd_soff_q;
   reg [HW_DOFF_W-1:0] cmd_doff_q;
+
+  // buffer read, sent one cycle after the issue
+  reg rd_en_s1;
+  reg rd_half_s1;
+  reg [RB_GROUP_W-1:0] rd_group_s1;
+  reg release_s1;
 
   // values issued per slot
   reg [HW_COUNT_W-1:0] row_q[0:HW_SLOTS-1];
@@ -131,12 +154,11 @@ module hw_dec_seq (
   assign rc_ready = !cmd_valid_q || cmd_done;
   assign cmd_load = rc_valid && rc_ready && !job_kill[rc_slot];
 
-  // the half goes back with the read of its last group, so the parser can refill it next cycle
-  assign rb_rd_en = issue && cmd_read_q;
-  assign rb_rd_half = cmd_half_q;
-  assign rb_rd_group = cmd_group_q;
-  assign rb_release = issue && cmd_read_q && cmd_last;
-  assign rb_release_half = cmd_half_q;
+  assign rb_rd_en = rd_en_s1;
+  assign rb_rd_half = rd_half_s1;
+  assign rb_rd_group = rd_group_s1;
+  assign rb_release = release_s1;
+  assign rb_release_half = rd_half_s1;
 
   assign issue_count = cmd_last ? cmd_last_count_q : HW_LANES[HW_LANE_CNT_W-1:0];
   assign issue_row = row_q[cmd_slot_q];
@@ -202,9 +224,26 @@ module hw_dec_seq (
       end
 
       assign seq_busy[s] = (cmd_valid_q && (cmd_slot_q == s)) || (op_valid_s1 && (op_slot_s1 == s)) ||
-          (row_q[s] != {HW_COUNT_W{1'b0}});
+          (op_valid_s2 && (op_slot_s2 == s)) || (row_q[s] != {HW_COUNT_W{1'b0}});
     end
   endgenerate
+
+  // the half goes back with the read of its last group, so the parser can refill it soon after
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_en_s1 <= 1'b0;
+      rd_half_s1 <= 1'b0;
+      rd_group_s1 <= {RB_GROUP_W{1'b0}};
+      release_s1 <= 1'b0;
+    end else begin
+      rd_en_s1   <= issue && cmd_read_q;
+      release_s1 <= issue && cmd_read_q && cmd_last;
+      if (issue) begin
+        rd_half_s1  <= cmd_half_q;
+        rd_group_s1 <= cmd_group_q;
+      end
+    end
+  end
 
   // issued group
   always @(posedge clk or negedge rst_n) begin
@@ -234,6 +273,37 @@ module hw_dec_seq (
       op_step_s1 <= cmd_delta_q;
       op_soff_s1 <= cmd_soff_q;
       op_doff_s1 <= cmd_doff_q;
+    end
+  end
+
+  // issued group with the buffer data
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      op_valid_s2 <= 1'b0;
+      op_slot_s2  <= {HW_SLOT_W{1'b0}};
+    end else begin
+      op_valid_s2 <= op_valid_s1;
+      if (op_valid_s1) begin
+        op_slot_s2 <= op_slot_s1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (op_valid_s1) begin
+      op_eoj_s2 <= op_eoj_s1;
+      op_repeat_s2 <= op_repeat_s1;
+      op_delta_s2 <= op_delta_s1;
+      op_patched_s2 <= op_patched_s1;
+      op_fixed_s2 <= op_fixed_s1;
+      op_first_group_s2 <= op_first_group_s1;
+      op_count_s2 <= op_count_s1;
+      op_row_s2 <= op_row_s1;
+      op_row_end_s2 <= op_row_end_s1;
+      op_value_s2 <= op_value_s1;
+      op_step_s2 <= op_step_s1;
+      op_soff_s2 <= op_soff_s1;
+      op_doff_s2 <= op_doff_s1;
     end
   end
 
