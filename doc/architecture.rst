@@ -262,10 +262,12 @@ and drops the value whose index equals the count and all after it. Values leave 
 lane 0. The end of job is a token with ``dv_eoj`` set and ``dv_row`` equal to the number
 of values delivered.
 
-Run commands enter through a two-entry register slice and leave on ``dv_*`` through
-another, so that ``rc_ready`` and ``dv_valid`` come from flops. The buffer read and the
-release are registered after the issue, which adds one pipeline stage but keeps the reads
-of consecutive groups and halves back to back.
+Run commands enter a two-entry register slice whose head is the command being issued, and
+values leave on ``dv_*`` through another, so that ``rc_ready`` and ``dv_valid`` come from
+flops. A token of a killed job that is already in the output slice is still presented and
+is discarded by hw_flt. The buffer read and the release are registered after the issue,
+which adds one pipeline stage but keeps the reads of consecutive groups and halves back to
+back.
 
 Filter and packer (hw_flt)
 --------------------------

@@ -159,7 +159,7 @@ module hw_dec_sva (
     pt_wr_valid |-> !(cmd_valid && cmd_read && (cmd_half == pt_wr_half)) &&
       !(op_valid_s1 && op_patched_s1 && (look_half_s1 == pt_wr_half)));
 
-  // decoded values, a killed job's token may be withdrawn
+  // decoded values, a killed job's token may be withdrawn or left for the filter to discard
   dv_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
     dv_valid && !dv_ready |=>
@@ -173,10 +173,12 @@ module hw_dec_sva (
 
   dv_within_count :
   assert property (@(posedge clk) disable iff (!rst_n)
-    dv_valid && !dv_eoj |-> ({1'b0, dv_row} + {28'd0, dv_count}) <= {1'b0, dv_limit});
+    dv_valid && !dv_eoj && !job_kill[dv_slot] |->
+      ({1'b0, dv_row} + {28'd0, dv_count}) <= {1'b0, dv_limit});
 
   dv_eoj_complete :
-  assert property (@(posedge clk) disable iff (!rst_n) dv_valid && dv_eoj |-> dv_row == dv_limit);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    dv_valid && dv_eoj && !job_kill[dv_slot] |-> dv_row == dv_limit);
 
   dv_busy :
   assert property (@(posedge clk) disable iff (!rst_n) dv_valid |-> dec_busy[dv_slot]);
@@ -200,7 +202,8 @@ module hw_dec_sva (
   endgenerate
 
   dv_row_order :
-  assert property (@(posedge clk) disable iff (!rst_n) dv_valid |-> dv_row == next_row_q[dv_slot]);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    dv_valid && !job_kill[dv_slot] |-> dv_row == next_row_q[dv_slot]);
 
   // errors
   err_code :

@@ -104,7 +104,6 @@ module hw_dec (
   localparam QUEUE_DEPTH = 16;
   localparam QUEUE_ADDR_W = 4;
   localparam CREDIT_W = QUEUE_ADDR_W + 1;
-  localparam RUN_HELD_W = 2;
 
   // queue token fields
   localparam TOKEN_DATA_LSB = 0;
@@ -113,19 +112,6 @@ module hw_dec (
   localparam TOKEN_SLOT_LSB = TOKEN_ROW_LSB + HW_COUNT_W;
   localparam TOKEN_EOJ_BIT = TOKEN_SLOT_LSB + HW_SLOT_W;
   localparam TOKEN_W = TOKEN_EOJ_BIT + 1;
-
-  // run command fields
-  localparam RUN_DOFF_LSB = 0;
-  localparam RUN_SOFF_LSB = RUN_DOFF_LSB + HW_DOFF_W;
-  localparam RUN_EOJ_BIT = RUN_SOFF_LSB + HW_SOFF_W;
-  localparam RUN_FIXED_BIT = RUN_EOJ_BIT + 1;
-  localparam RUN_DELTA_LSB = RUN_FIXED_BIT + 1;
-  localparam RUN_FIRST_LSB = RUN_DELTA_LSB + HW_VALUE_W;
-  localparam RUN_HALF_BIT = RUN_FIRST_LSB + HW_VALUE_W;
-  localparam RUN_LEN_LSB = RUN_HALF_BIT + 1;
-  localparam RUN_TYPE_LSB = RUN_LEN_LSB + HW_RUN_LEN_W;
-  localparam RUN_SLOT_LSB = RUN_TYPE_LSB + 2;
-  localparam RUN_W = RUN_SLOT_LSB + HW_SLOT_W;
 
   // fields carried beside the partial-sum tree
   localparam META_DOFF_LSB = 0;
@@ -139,42 +125,6 @@ module hw_dec (
   localparam META_EOJ_BIT = META_COUNT_LSB + HW_LANE_CNT_W;
   localparam META_SLOT_LSB = META_EOJ_BIT + 1;
   localparam META_W = META_SLOT_LSB + HW_SLOT_W;
-
-  // run command slice, a command of a killed slot is not taken in
-  wire [RUN_W-1:0] rc_token;
-  wire run_valid;
-  wire run_ready;
-  wire seq_ready;
-  wire [RUN_W-1:0] run_token;
-  wire [HW_SLOT_W-1:0] run_slot;
-  wire rc_live;
-  wire rc_take;
-  wire run_take;
-
-  assign rc_live = rc_valid && !job_kill[rc_slot];
-  assign rc_token = {
-    rc_slot, rc_type, rc_len, rc_half, rc_first, rc_delta, rc_fixed, rc_eoj, rc_soff, rc_doff
-  };
-
-  hw_skid #(
-      .WIDTH(RUN_W)
-  ) u_run_slice (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .skid_flush(1'b0),
-      .in_valid  (rc_live),
-      .in_ready  (rc_ready),
-      .in_data   (rc_token),
-      .out_valid (run_valid),
-      .out_ready (run_ready),
-      .out_data  (run_token)
-  );
-
-  // a killed command leaves the slice without waiting for the sequencer
-  assign run_slot  = run_token[RUN_SLOT_LSB+:HW_SLOT_W];
-  assign run_ready = seq_ready || job_kill[run_slot];
-  assign rc_take   = rc_live && rc_ready;
-  assign run_take  = run_valid && run_ready;
 
   // sequencer
   wire credit_ok;
@@ -200,18 +150,18 @@ module hw_dec (
   hw_dec_seq u_seq (
       .clk              (clk),
       .rst_n            (rst_n),
-      .rc_valid         (run_valid),
-      .rc_ready         (seq_ready),
-      .rc_slot          (run_slot),
-      .rc_type          (run_token[RUN_TYPE_LSB+:2]),
-      .rc_len           (run_token[RUN_LEN_LSB+:HW_RUN_LEN_W]),
-      .rc_half          (run_token[RUN_HALF_BIT]),
-      .rc_first         (run_token[RUN_FIRST_LSB+:HW_VALUE_W]),
-      .rc_delta         (run_token[RUN_DELTA_LSB+:HW_VALUE_W]),
-      .rc_fixed         (run_token[RUN_FIXED_BIT]),
-      .rc_eoj           (run_token[RUN_EOJ_BIT]),
-      .rc_soff          (run_token[RUN_SOFF_LSB+:HW_SOFF_W]),
-      .rc_doff          (run_token[RUN_DOFF_LSB+:HW_DOFF_W]),
+      .rc_valid         (rc_valid),
+      .rc_ready         (rc_ready),
+      .rc_slot          (rc_slot),
+      .rc_type          (rc_type),
+      .rc_len           (rc_len),
+      .rc_half          (rc_half),
+      .rc_first         (rc_first),
+      .rc_delta         (rc_delta),
+      .rc_fixed         (rc_fixed),
+      .rc_eoj           (rc_eoj),
+      .rc_soff          (rc_soff),
+      .rc_doff          (rc_doff),
       .credit_ok        (credit_ok),
       .job_kill         (job_kill),
       .rb_rd_en         (rb_rd_en),
@@ -444,7 +394,6 @@ module hw_dec (
 
   // groups held per slot, from issue until they leave on dv or are dropped or discarded
   reg [CREDIT_W-1:0] credit_held_q[0:HW_SLOTS-1];
-  reg [RUN_HELD_W-1:0] run_held_q[0:HW_SLOTS-1];
 
   genvar s;
   generate
@@ -453,31 +402,23 @@ module hw_dec (
       wire slot_drop;
       wire slot_discard;
       wire slot_sent;
-      wire slot_run_in;
-      wire slot_run_out;
 
       assign slot_issue = issue && (issue_slot == s);
       assign slot_drop = drop && (drop_slot == s);
       assign slot_discard = queue_discard && (queue_slot == s);
       assign slot_sent = dv_take && (dv_slot == s);
-      assign slot_run_in = rc_take && (rc_slot == s);
-      assign slot_run_out = run_take && (run_slot == s);
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           credit_held_q[s] <= {CREDIT_W{1'b0}};
-          run_held_q[s] <= {RUN_HELD_W{1'b0}};
         end else begin
           credit_held_q[s] <= credit_held_q[s] + {{(CREDIT_W - 1) {1'b0}}, slot_issue} -
               {{(CREDIT_W - 1) {1'b0}}, slot_drop} - {{(CREDIT_W - 1) {1'b0}}, slot_discard} -
               {{(CREDIT_W - 1) {1'b0}}, slot_sent};
-          run_held_q[s] <= run_held_q[s] + {{(RUN_HELD_W - 1) {1'b0}}, slot_run_in} -
-              {{(RUN_HELD_W - 1) {1'b0}}, slot_run_out};
         end
       end
 
-      assign dec_busy[s] = seq_busy[s] || err_held[s] || (credit_held_q[s] != {CREDIT_W{1'b0}}) ||
-          (run_held_q[s] != {RUN_HELD_W{1'b0}});
+      assign dec_busy[s] = seq_busy[s] || err_held[s] || (credit_held_q[s] != {CREDIT_W{1'b0}});
     end
   endgenerate
 

@@ -94,16 +94,20 @@ module hw_dec_delta #(
     end
   end
 
-  // partial-sum tree, the first level adds a patched run's base, other run types pass through
+  // Sklansky partial-sum tree, eight adders a level
   wire tree_valid[0:TREE_LEVELS];
   wire tree_delta[0:TREE_LEVELS];
   wire tree_first_group[0:TREE_LEVELS];
+  wire tree_patched[0:TREE_LEVELS];
+  wire [HW_VALUE_W-1:0] tree_base[0:TREE_LEVELS];
   wire [LANES_W-1:0] tree_data[0:TREE_LEVELS];
   wire [META_W-1:0] tree_meta[0:TREE_LEVELS];
 
   assign tree_valid[0] = lane_valid_s3;
   assign tree_delta[0] = lane_delta_s3;
   assign tree_first_group[0] = lane_first_group_s3;
+  assign tree_patched[0] = lane_patched_s3;
+  assign tree_base[0] = lane_base_s3;
   assign tree_data[0] = lane_data_s3;
   assign tree_meta[0] = lane_meta_s3;
 
@@ -114,31 +118,25 @@ module hw_dec_delta #(
       reg level_valid_q;
       reg level_delta_q;
       reg level_first_group_q;
+      reg level_patched_q;
+      reg [HW_VALUE_W-1:0] level_base_q;
       reg [LANES_W-1:0] level_data_q;
       reg [META_W-1:0] level_meta_q;
       wire [LANES_W-1:0] level_sum;
 
+      // a lane in the upper half of its block adds the last lane of the lower half
       for (i = 0; i < HW_LANES; i = i + 1) begin : g_add
-        if ((i < DISTANCE) && (k == 0)) begin : g_base
-          wire [HW_VALUE_W-1:0] base_addend;
+        localparam integer SOURCE = ((i >> (k + 1)) << (k + 1)) + DISTANCE - 1;
 
-          assign base_addend = lane_patched_s3 ? lane_base_s3 : {HW_VALUE_W{1'b0}};
-          assign level_sum[i*HW_VALUE_W+:HW_VALUE_W] =
-              tree_data[k][i*HW_VALUE_W+:HW_VALUE_W] + base_addend;
-        end else if (i < DISTANCE) begin : g_pass
-          assign level_sum[i*HW_VALUE_W+:HW_VALUE_W] = tree_data[k][i*HW_VALUE_W+:HW_VALUE_W];
-        end else begin : g_sum
+        if (((i >> k) & 1) != 0) begin : g_sum
           wire [HW_VALUE_W-1:0] addend;
 
-          if (k == 0) begin : g_first
-            assign addend = tree_delta[k] ? tree_data[k][(i-DISTANCE)*HW_VALUE_W+:HW_VALUE_W] :
-                lane_patched_s3 ? lane_base_s3 : {HW_VALUE_W{1'b0}};
-          end else begin : g_later
-            assign addend = tree_delta[k] ? tree_data[k][(i-DISTANCE)*HW_VALUE_W+:HW_VALUE_W] :
-                {HW_VALUE_W{1'b0}};
-          end
+          assign addend = tree_delta[k] ? tree_data[k][SOURCE*HW_VALUE_W+:HW_VALUE_W] :
+              {HW_VALUE_W{1'b0}};
           assign level_sum[i*HW_VALUE_W+:HW_VALUE_W] =
               tree_data[k][i*HW_VALUE_W+:HW_VALUE_W] + addend;
+        end else begin : g_pass
+          assign level_sum[i*HW_VALUE_W+:HW_VALUE_W] = tree_data[k][i*HW_VALUE_W+:HW_VALUE_W];
         end
       end
 
@@ -154,6 +152,8 @@ module hw_dec_delta #(
         if (tree_valid[k]) begin
           level_delta_q <= tree_delta[k];
           level_first_group_q <= tree_first_group[k];
+          level_patched_q <= tree_patched[k];
+          level_base_q <= tree_base[k];
           level_data_q <= level_sum;
           level_meta_q <= tree_meta[k];
         end
@@ -162,18 +162,21 @@ module hw_dec_delta #(
       assign tree_valid[k+1] = level_valid_q;
       assign tree_delta[k+1] = level_delta_q;
       assign tree_first_group[k+1] = level_first_group_q;
+      assign tree_patched[k+1] = level_patched_q;
+      assign tree_base[k+1] = level_base_q;
       assign tree_data[k+1] = level_data_q;
       assign tree_meta[k+1] = level_meta_q;
     end
   endgenerate
 
-  // running sum, the only one-cycle loop
+  // running sum, the only one-cycle loop, which also adds a patched run's base
   reg [HW_VALUE_W-1:0] run_sum_q;
   wire [HW_VALUE_W-1:0] run_base;
   wire [LANES_W-1:0] run_data;
 
-  assign run_base = (tree_delta[TREE_LEVELS] && !tree_first_group[TREE_LEVELS]) ? run_sum_q :
-      {HW_VALUE_W{1'b0}};
+  assign run_base = tree_delta[TREE_LEVELS] ?
+      (tree_first_group[TREE_LEVELS] ? {HW_VALUE_W{1'b0}} : run_sum_q) :
+      tree_patched[TREE_LEVELS] ? tree_base[TREE_LEVELS] : {HW_VALUE_W{1'b0}};
 
   generate
     for (i = 0; i < HW_LANES; i = i + 1) begin : g_run

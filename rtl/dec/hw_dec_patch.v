@@ -63,22 +63,24 @@ module hw_dec_patch (
   reg [HW_LANES*LANE_W-1:0] write_gap;
   reg [LANE_W-1:0] gap_count;
   reg [PT_ORDINAL_W-1:0] write_first;
-  integer l;
+  integer g;
+  integer f;
+  integer m;
 
   always @(*) begin
     gap_count = {LANE_W{1'b0}};
-    for (l = 0; l < HW_LANES; l = l + 1) begin
-      write_gap[l*LANE_W+:LANE_W] = gap_count;
-      gap_count = gap_count + {{(LANE_W - 1) {1'b0}}, !pt_wr_lanes[l]};
+    for (g = 0; g < HW_LANES; g = g + 1) begin
+      write_gap[g*LANE_W+:LANE_W] = gap_count;
+      gap_count = gap_count + {{(LANE_W - 1) {1'b0}}, !pt_wr_lanes[g]};
     end
   end
 
   // ordinal of the lowest written lane
   always @(*) begin
     write_first = {PT_ORDINAL_W{1'b0}};
-    for (l = HW_LANES - 1; l >= 0; l = l - 1) begin
-      if (pt_wr_lanes[l]) begin
-        write_first = pt_wr_ordinal[l*PT_ORDINAL_W+:PT_ORDINAL_W];
+    for (f = HW_LANES - 1; f >= 0; f = f - 1) begin
+      if (pt_wr_lanes[f]) begin
+        write_first = pt_wr_ordinal[f*PT_ORDINAL_W+:PT_ORDINAL_W];
       end
     end
   end
@@ -197,8 +199,8 @@ module hw_dec_patch (
   // groups are read in order from 0, so the next group starts past this one's patches
   always @(*) begin
     look_count = {COUNT_W{1'b0}};
-    for (l = 0; l < HW_LANES; l = l + 1) begin
-      look_count = look_count + {{(COUNT_W - 1) {1'b0}}, look_member[l]};
+    for (m = 0; m < HW_LANES; m = m + 1) begin
+      look_count = look_count + {{(COUNT_W - 1) {1'b0}}, look_member[m]};
     end
   end
 

@@ -106,21 +106,38 @@ module hw_dec_seq (
   reg [HW_SOFF_W-1:0] op_soff_s1;
   reg [HW_DOFF_W-1:0] op_doff_s1;
 
-  // current run command
-  reg cmd_valid_q;
-  reg [HW_SLOT_W-1:0] cmd_slot_q;
-  reg [1:0] cmd_type_q;
-  reg cmd_half_q;
-  reg cmd_fixed_q;
-  reg cmd_eoj_q;
-  reg cmd_read_q;
+  // run command fields, with the last group worked out on the way in
+  localparam RUN_DOFF_LSB = 0;
+  localparam RUN_SOFF_LSB = RUN_DOFF_LSB + HW_DOFF_W;
+  localparam RUN_DELTA_LSB = RUN_SOFF_LSB + HW_SOFF_W;
+  localparam RUN_FIRST_LSB = RUN_DELTA_LSB + HW_VALUE_W;
+  localparam RUN_LAST_COUNT_LSB = RUN_FIRST_LSB + HW_VALUE_W;
+  localparam RUN_LAST_GROUP_LSB = RUN_LAST_COUNT_LSB + HW_LANE_CNT_W;
+  localparam RUN_READ_BIT = RUN_LAST_GROUP_LSB + RB_GROUP_W;
+  localparam RUN_EOJ_BIT = RUN_READ_BIT + 1;
+  localparam RUN_FIXED_BIT = RUN_EOJ_BIT + 1;
+  localparam RUN_HALF_BIT = RUN_FIXED_BIT + 1;
+  localparam RUN_TYPE_LSB = RUN_HALF_BIT + 1;
+  localparam RUN_SLOT_LSB = RUN_TYPE_LSB + 2;
+  localparam RUN_W = RUN_SLOT_LSB + HW_SLOT_W;
+  localparam RUN_HELD_W = 2;
+
+  // current run command, the head of the run slice
+  wire cmd_valid_q;
+  wire [RUN_W-1:0] cmd_token_q;
+  wire [HW_SLOT_W-1:0] cmd_slot_q = cmd_token_q[RUN_SLOT_LSB+:HW_SLOT_W];
+  wire [1:0] cmd_type_q = cmd_token_q[RUN_TYPE_LSB+:2];
+  wire cmd_half_q = cmd_token_q[RUN_HALF_BIT];
+  wire cmd_fixed_q = cmd_token_q[RUN_FIXED_BIT];
+  wire cmd_eoj_q = cmd_token_q[RUN_EOJ_BIT];
+  wire cmd_read_q = cmd_token_q[RUN_READ_BIT];
+  wire [RB_GROUP_W-1:0] cmd_last_group_q = cmd_token_q[RUN_LAST_GROUP_LSB+:RB_GROUP_W];
+  wire [HW_LANE_CNT_W-1:0] cmd_last_count_q = cmd_token_q[RUN_LAST_COUNT_LSB+:HW_LANE_CNT_W];
+  wire [HW_VALUE_W-1:0] cmd_first_q = cmd_token_q[RUN_FIRST_LSB+:HW_VALUE_W];
+  wire [HW_VALUE_W-1:0] cmd_delta_q = cmd_token_q[RUN_DELTA_LSB+:HW_VALUE_W];
+  wire [HW_SOFF_W-1:0] cmd_soff_q = cmd_token_q[RUN_SOFF_LSB+:HW_SOFF_W];
+  wire [HW_DOFF_W-1:0] cmd_doff_q = cmd_token_q[RUN_DOFF_LSB+:HW_DOFF_W];
   reg [RB_GROUP_W-1:0] cmd_group_q;
-  reg [RB_GROUP_W-1:0] cmd_last_group_q;
-  reg [HW_LANE_CNT_W-1:0] cmd_last_count_q;
-  reg [HW_VALUE_W-1:0] cmd_first_q;
-  reg [HW_VALUE_W-1:0] cmd_delta_q;
-  reg [HW_SOFF_W-1:0] cmd_soff_q;
-  reg [HW_DOFF_W-1:0] cmd_doff_q;
 
   // buffer read, sent one cycle after the issue
   reg rd_en_s1;
@@ -128,31 +145,68 @@ module hw_dec_seq (
   reg [RB_GROUP_W-1:0] rd_group_s1;
   reg release_s1;
 
-  // values issued per slot
+  // values issued and commands held per slot
   reg [HW_COUNT_W-1:0] row_q[0:HW_SLOTS-1];
+  reg [RUN_HELD_W-1:0] run_held_q[0:HW_SLOTS-1];
 
   // the top bit is always clear because a run holds at most 512 values
   /* verilator lint_off UNUSEDSIGNAL */
   wire [HW_RUN_LEN_W-1:0] rc_len_minus_one;
   /* verilator lint_on UNUSEDSIGNAL */
+  wire rc_live;
+  wire rc_read;
+  wire [RB_GROUP_W-1:0] rc_last_group;
+  wire [HW_LANE_CNT_W-1:0] rc_last_count;
+  wire [RUN_W-1:0] rc_token;
   wire cmd_abort;
   wire cmd_last;
   wire cmd_done;
-  wire cmd_load;
   wire [HW_LANE_CNT_W-1:0] issue_count;
   wire [HW_COUNT_W-1:0] issue_row;
   wire [ROW_END_W-1:0] issue_row_end;
 
+  // a command of a killed slot is not taken in
+  assign rc_live = rc_valid && !job_kill[rc_slot];
   assign rc_len_minus_one = rc_len - 1'b1;
+  assign rc_read = !rc_eoj && (rc_type != RUN_SHORT_REPEAT) && !((rc_type == RUN_DELTA) && rc_fixed);
+  assign rc_last_group = rc_eoj ? {RB_GROUP_W{1'b0}} : rc_len_minus_one[GROUP_LANES_W+:RB_GROUP_W];
+  assign rc_last_count = rc_eoj ? {HW_LANE_CNT_W{1'b0}} :
+      {1'b0, rc_len_minus_one[GROUP_LANES_W-1:0]} + 1'b1;
+  assign rc_token = {
+    rc_slot,
+    rc_type,
+    rc_half,
+    rc_fixed,
+    rc_eoj,
+    rc_read,
+    rc_last_group,
+    rc_last_count,
+    rc_first,
+    rc_delta,
+    rc_soff,
+    rc_doff
+  };
 
-  // group issue
+  hw_skid #(
+      .WIDTH(RUN_W)
+  ) u_run_slice (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .skid_flush(1'b0),
+      .in_valid  (rc_live),
+      .in_ready  (rc_ready),
+      .in_data   (rc_token),
+      .out_valid (cmd_valid_q),
+      .out_ready (cmd_done),
+      .out_data  (cmd_token_q)
+  );
+
+  // group issue, a killed command leaves the slice at once
   assign cmd_abort = cmd_valid_q && job_kill[cmd_slot_q];
   assign issue = cmd_valid_q && credit_ok && !job_kill[cmd_slot_q];
   assign issue_slot = cmd_slot_q;
   assign cmd_last = (cmd_group_q == cmd_last_group_q);
   assign cmd_done = cmd_abort || (issue && cmd_last);
-  assign rc_ready = !cmd_valid_q || cmd_done;
-  assign cmd_load = rc_valid && rc_ready && !job_kill[rc_slot];
 
   assign rb_rd_en = rd_en_s1;
   assign rb_rd_half = rd_half_s1;
@@ -166,53 +220,18 @@ module hw_dec_seq (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cmd_valid_q <= 1'b0;
-      cmd_slot_q <= {HW_SLOT_W{1'b0}};
-      cmd_type_q <= RUN_SHORT_REPEAT;
-      cmd_half_q <= 1'b0;
-      cmd_fixed_q <= 1'b0;
-      cmd_eoj_q <= 1'b0;
-      cmd_read_q <= 1'b0;
       cmd_group_q <= {RB_GROUP_W{1'b0}};
-      cmd_last_group_q <= {RB_GROUP_W{1'b0}};
-      cmd_last_count_q <= {HW_LANE_CNT_W{1'b0}};
-    end else if (cmd_load) begin
-      cmd_valid_q <= 1'b1;
-      cmd_slot_q <= rc_slot;
-      cmd_type_q <= rc_type;
-      cmd_half_q <= rc_half;
-      cmd_fixed_q <= rc_fixed;
-      cmd_eoj_q <= rc_eoj;
-      cmd_read_q <= !rc_eoj && (rc_type != RUN_SHORT_REPEAT) && !((rc_type == RUN_DELTA) && rc_fixed);
-      cmd_group_q <= {RB_GROUP_W{1'b0}};
-      if (rc_eoj) begin
-        cmd_last_group_q <= {RB_GROUP_W{1'b0}};
-        cmd_last_count_q <= {HW_LANE_CNT_W{1'b0}};
-      end else begin
-        cmd_last_group_q <= rc_len_minus_one[GROUP_LANES_W+:RB_GROUP_W];
-        cmd_last_count_q <= {1'b0, rc_len_minus_one[GROUP_LANES_W-1:0]} + 1'b1;
-      end
     end else if (cmd_done) begin
-      cmd_valid_q <= 1'b0;
+      cmd_group_q <= {RB_GROUP_W{1'b0}};
     end else if (issue) begin
       cmd_group_q <= cmd_group_q + 1'b1;
     end
   end
 
-  // command payload
-  always @(posedge clk) begin
-    if (cmd_load) begin
-      cmd_first_q <= rc_first;
-      cmd_delta_q <= rc_delta;
-      cmd_soff_q  <= rc_soff;
-      cmd_doff_q  <= rc_doff;
-    end
-  end
-
-  // row counters
+  // rows issued and commands held per slot
   genvar s;
   generate
-    for (s = 0; s < HW_SLOTS; s = s + 1) begin : g_row
+    for (s = 0; s < HW_SLOTS; s = s + 1) begin : g_slot
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           row_q[s] <= {HW_COUNT_W{1'b0}};
@@ -223,8 +242,19 @@ module hw_dec_seq (
         end
       end
 
-      assign seq_busy[s] = (cmd_valid_q && (cmd_slot_q == s)) || (op_valid_s1 && (op_slot_s1 == s)) ||
-          (op_valid_s2 && (op_slot_s2 == s)) || (row_q[s] != {HW_COUNT_W{1'b0}});
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          run_held_q[s] <= {RUN_HELD_W{1'b0}};
+        end else begin
+          run_held_q[s] <= run_held_q[s] +
+              {{(RUN_HELD_W - 1) {1'b0}}, rc_live && rc_ready && (rc_slot == s)} -
+              {{(RUN_HELD_W - 1) {1'b0}}, cmd_done && (cmd_slot_q == s)};
+        end
+      end
+
+      assign seq_busy[s] = (run_held_q[s] != {RUN_HELD_W{1'b0}}) ||
+          (op_valid_s1 && (op_slot_s1 == s)) || (op_valid_s2 && (op_slot_s2 == s)) ||
+          (row_q[s] != {HW_COUNT_W{1'b0}});
     end
   endgenerate
 
