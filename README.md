@@ -85,13 +85,13 @@ Cycle counts come from simulation with the memory model at 150 cycles of read la
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| direct runs, 32-bit output | >= 0.9 beats/cycle | 0.970 | `make rate` |
+| direct runs, 32-bit output | >= 0.9 beats/cycle | 0.956 | `make rate` |
 | direct runs, 64-bit output | >= 0.9 beats/cycle | 0.984 | `make rate` |
 | delta runs, 32-bit output | >= 0.9 beats/cycle | 0.942 | `make rate` |
 | delta runs, 64-bit output | >= 0.9 beats/cycle | 0.970 | `make rate` |
-| patched-base runs, 32-bit output | >= 0.9 beats/cycle | 0.914 | `make rate` |
+| patched-base runs, 32-bit output | >= 0.9 beats/cycle | 0.901 | `make rate` |
 | patched-base runs, 64-bit output | >= 0.9 beats/cycle | 0.970 | `make rate` |
-| predicate, every row selected, 32 / 64-bit | reported | 0.970 / 0.984 | `make rate` |
+| predicate, every row selected, 32 / 64-bit | reported | 0.956 / 0.984 | `make rate` |
 | short repeats, 8, 16, 32-bit output | >= 1 run/cycle | 1.000 | `make rate` |
 | short repeats, 64-bit output | port limit 0.955 | 0.955 | `make rate` |
 | inflate, eight engines, 16 KiB chunks, zlib level 6 | >= 6 bytes/cycle | 8.86 (ratio 1.7) | `make -C dv/unit/inf rate` |
@@ -149,7 +149,9 @@ staging output line FIFO and the read streamer's gather register.
 - Pages of a killed job are freed only when its dead entries reach the head of the order
   queue. Recovery stays within its target (182 cycles measured).
 - A patched-base run costs 35 cycles in hw_hdr (the budget's limit, one above its 34-cycle
-  aim); end to end the patched rate is 0.914 beats per cycle at 32-bit output.
+  aim); end to end the patched rate is 0.901 beats per cycle at 32-bit output, down from
+  0.914 since hw_dec registers its buffer read and release, which lengthens the turn-around
+  of each buffer half.
 - Five of the 29 planted faults in `dv/mutants/mutants.tsv` survive their catching tests
   (`make mutants`). M09 and M17 are waived with reasons. M21, M22 and M27 are
   reported apart in CI (`dv/mutants/known_survivors.txt`): each changes a reset value or
