@@ -246,8 +246,8 @@ partial-sum tree in four pipelined levels with one running-sum register, all mod
 Patched runs add their patches on the buffer read path. Because the indices of a list
 rise strictly, the patches of one group are consecutive in the list. For each half hw_dec
 holds the list in ordinal order, the shifted patch and its index for entries 0 to 30.
-A write step compacts its patched lanes and turns them onto the banks of their ordinals,
-so every entry is written in place without comparing ordinals. In the read cycle a window
+A write step compacts its patched lanes in one cycle and turns them onto the banks of their
+ordinals in the next, so every entry is written in place without comparing ordinals. In the read cycle a window
 of 16 entries is read from the group's first ordinal, which is a running count of the
 patches of earlier groups because groups are read in order from 0. The entries of the
 window whose index falls in the group are its patches and their number gives the next

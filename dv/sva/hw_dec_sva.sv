@@ -47,6 +47,8 @@ module hw_dec_sva (
     input wire [15:0] spread_valid,
     input wire op_valid_s2,
     input wire op_patched_s2,
+    input wire step_valid,
+    input wire step_half,
     input wire cmd_valid,
     input wire cmd_read,
     input wire cmd_half,
@@ -158,6 +160,11 @@ module hw_dec_sva (
   assert property (@(posedge clk) disable iff (!rst_n)
     pt_wr_valid |-> !(cmd_valid && cmd_read && (cmd_half == pt_wr_half)) &&
       !(op_valid_s1 && op_patched_s1 && (look_half_s1 == pt_wr_half)));
+
+  // nor while its compacted step lands one cycle after the write
+  pt_step_apart :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    step_valid |-> !(op_valid_s1 && op_patched_s1 && (look_half_s1 == step_half)));
 
   // decoded values, a killed job's token may be withdrawn or left for the filter to discard
   dv_hold :
@@ -281,6 +288,8 @@ bind hw_dec hw_dec_sva u_sva (
     .spread_valid    (u_patch.spread_valid),
     .op_valid_s2     (op_valid_s2),
     .op_patched_s2   (op_patched_s2),
+    .step_valid      (u_patch.step_valid_q),
+    .step_half       (u_patch.step_half_q),
     .cmd_valid       (u_seq.cmd_valid_q),
     .cmd_read        (u_seq.cmd_read_q),
     .cmd_half        (u_seq.cmd_half_q),

@@ -113,14 +113,46 @@ module hw_dec_patch (
       .route_data_out (packed_entries)
   );
 
+  // compacted step, written to the banks one cycle later
+  reg step_valid_q;
+  reg step_half_q;
+  reg step_clear_q;
+  reg [PT_ORDINAL_W-1:0] step_first_q;
+  reg [HW_LANES-1:0] step_lanes_q;
+  reg [HW_LANES*WRITE_W-1:0] step_entries_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      step_valid_q <= 1'b0;
+      step_half_q  <= 1'b0;
+      step_clear_q <= 1'b0;
+      step_first_q <= {PT_ORDINAL_W{1'b0}};
+      step_lanes_q <= {HW_LANES{1'b0}};
+    end else begin
+      step_valid_q <= pt_wr_valid;
+      if (pt_wr_valid) begin
+        step_half_q  <= pt_wr_half;
+        step_clear_q <= pt_wr_clear;
+        step_first_q <= write_first;
+        step_lanes_q <= packed_valid;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (pt_wr_valid) begin
+      step_entries_q <= packed_entries;
+    end
+  end
+
   hw_dec_route #(
       .WIDTH(WRITE_W),
       .UP   (1),
       .WRAP (1)
   ) u_write_turn (
-      .route_valid_in (packed_valid),
-      .route_shift_in ({HW_LANES{write_first[LANE_W-1:0]}}),
-      .route_data_in  (packed_entries),
+      .route_valid_in (step_lanes_q),
+      .route_shift_in ({HW_LANES{step_first_q[LANE_W-1:0]}}),
+      .route_data_in  (step_entries_q),
       .route_valid_out(bank_valid),
       .route_data_out (bank_entries)
   );
@@ -141,8 +173,8 @@ module hw_dec_patch (
   genvar r;
   generate
     for (b = 0; b < HW_LANES; b = b + 1) begin : g_bank
-      wire write_row = bank_row(write_first, b);
-      wire write_en = pt_wr_valid && bank_valid[b];
+      wire write_row = bank_row(step_first_q, b);
+      wire write_en = step_valid_q && bank_valid[b];
       wire look_row = bank_row(look_base, b);
       wire [PT_INDEX_W-1:0] write_index = bank_entries[b*WRITE_W+HW_VALUE_W+:PT_INDEX_W];
 
@@ -152,14 +184,14 @@ module hw_dec_patch (
 
           reg valid_q;
           reg [RB_GROUP_W-1:0] group_q;
-          wire hit = write_en && (pt_wr_half == h) && (write_row == r);
+          wire hit = write_en && (step_half_q == h) && (write_row == r);
 
           // a list starts with a clear of its half
           always @(posedge clk or negedge rst_n) begin
             if (!rst_n) begin
               valid_q <= 1'b0;
-            end else if (pt_wr_valid && (pt_wr_half == h)) begin
-              valid_q <= hit || (valid_q && !pt_wr_clear);
+            end else if (step_valid_q && (step_half_q == h)) begin
+              valid_q <= hit || (valid_q && !step_clear_q);
             end
           end
 
@@ -187,7 +219,7 @@ module hw_dec_patch (
       ) u_bank (
           .clk      (clk),
           .ram_we   (write_en),
-          .ram_waddr({pt_wr_half, write_row}),
+          .ram_waddr({step_half_q, write_row}),
           .ram_wdata({bank_entries[b*WRITE_W+:HW_VALUE_W], write_index[LANE_W-1:0]}),
           .ram_re   (look_en_s1),
           .ram_raddr(look_addr),
