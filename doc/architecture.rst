@@ -210,6 +210,15 @@ half with ``rb_release`` / ``rb_release_half`` after its last read.
 hw_hdr writes patch lists into hw_dec on the ``pt_wr_*`` port, one step per cycle with no
 handshake. A write is made only to a half that hw_hdr holds and has not yet issued.
 
+Every output of hw_hdr is driven from a flop. The ``sb`` beat and the run commands pass
+through two-entry register slices, so ``sb_ready`` and ``rc_valid`` never depend on
+``job_kill`` or ``rc_ready`` in the same cycle. A command of a slot whose kill has just
+been raised can still be offered for one cycle, and hw_dec drops it. A command can enter its
+slice in the cycle before the last write to its half at the earliest, so hw_dec reads the
+half no earlier than the cycle after that write. A list step of a slot killed in the
+cycle of its write is still sent. Its half is freed by the kill, and the next run that
+uses the half clears the table with its first step.
+
 .. list-table::
    :header-rows: 1
 

@@ -27,19 +27,25 @@ module hw_hdr_sva (
     input wire       cmd_out_valid,
     input wire [2:0] cmd_count,
     input wire       head_uses_half,
+    input wire       head_half,
+    input wire       last_write,
+    input wire       rc_push,
+    input wire       rc_uses_half,
     input wire       alloc_take,
     input wire       alloc_half,
     input wire [1:0] half_owned_q,
     input wire [1:0] half_written_q,
     input wire [1:0] half_issued_q,
-    input wire       wr_done,
-    input wire       wr_half,
+    input wire       wr_ending,
+    input wire       wr_ending_half,
     input wire [7:0] win_count,
     input wire [6:0] win_consume,
+    input wire       step_valid,
+    input wire [9:0] step_index,
     input wire       pt_wr_valid,
     input wire       pt_wr_half,
-    input wire       patch_done,
-    input wire       patch_done_half,
+    input wire       patch_ending,
+    input wire       patch_ending_half,
     input wire       patch_idle,
     input wire       win_eoj_pop
 );
@@ -91,13 +97,18 @@ module hw_hdr_sva (
   assert property (@(posedge clk) disable iff (!rst_n) alloc_take |-> !half_owned_q[alloc_half]);
 
   a_written_owned :
-  assert property (@(posedge clk) disable iff (!rst_n) wr_done |-> half_owned_q[wr_half]);
+  assert property (@(posedge clk) disable iff (!rst_n) wr_ending |-> half_owned_q[wr_ending_half]);
+
+  // a command enters the slice in the cycle before the last write to its half at the earliest
+  a_push_written :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rc_push && head_uses_half |-> half_owned_q[head_half] &&
+      (half_written_q[head_half] || last_write));
 
   a_issue_written :
   assert property (@(posedge clk) disable iff (!rst_n)
-    rc_valid && head_uses_half |-> half_owned_q[rc_half] &&
-      (half_written_q[rc_half] || (wr_done && (wr_half == rc_half)) ||
-       (patch_done && (patch_done_half == rc_half))));
+    rc_valid && rc_uses_half && !job_kill[rc_slot] |-> half_owned_q[rc_half] &&
+      half_written_q[rc_half]);
 
   a_release_issued :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -108,16 +119,21 @@ module hw_hdr_sva (
   assert property (@(posedge clk) disable iff (!rst_n)
     pt_wr_valid |-> half_owned_q[pt_wr_half] && !half_issued_q[pt_wr_half]);
 
-  a_patch_done_owned :
+  a_patch_ending_owned :
   assert property (@(posedge clk) disable iff (!rst_n)
-    patch_done |-> half_owned_q[patch_done_half] && !half_written_q[patch_done_half]);
+    patch_ending |-> half_owned_q[patch_ending_half] && !half_written_q[patch_ending_half]);
 
-  a_done_apart :
+  a_ending_apart :
   assert property (@(posedge clk) disable iff (!rst_n)
-    patch_done && wr_done |-> (patch_done_half != wr_half));
+    patch_ending && wr_ending |-> (patch_ending_half != wr_ending_half));
 
   a_eoj_after_lists :
   assert property (@(posedge clk) disable iff (!rst_n) win_eoj_pop |-> patch_idle);
+
+  // the unpacker rotates its lanes by 8 and by 2 only
+  a_step_index :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    step_valid |-> !step_index[0] && !step_index[2]);
 
   // byte window
   a_win_count :

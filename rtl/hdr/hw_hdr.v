@@ -108,6 +108,7 @@ module hw_hdr (
   localparam LIST_W = 640;
   localparam WIDTH_W = 7;
   localparam PATCH_STAGES = 4;
+  localparam RC_HALF_BIT = 2 * HW_VALUE_W + 2 + HW_SOFF_W + HW_DOFF_W;
 
   // byte window
   wire [6:0] win_consume;
@@ -126,6 +127,7 @@ module hw_hdr (
   wire win_beat_valid;
   wire [HW_SLOT_W-1:0] win_beat_slot;
   wire win_held;
+  wire [HW_SLOT_W-1:0] win_spare_slot;
 
   hw_hdr_window u_window (
       .clk           (clk),
@@ -154,7 +156,8 @@ module hw_hdr (
       .win_eoj_doff  (win_eoj_doff),
       .win_beat_valid(win_beat_valid),
       .win_beat_slot (win_beat_slot),
-      .win_held      (win_held)
+      .win_held      (win_held),
+      .win_spare_slot(win_spare_slot)
   );
 
   // run parser
@@ -251,31 +254,31 @@ module hw_hdr (
   wire [RB_BANKS-1:0] wr_en;
   wire [RB_BANKS*RB_ADDR_W-1:0] wr_addr;
   wire [RB_BANKS*HW_VALUE_W-1:0] wr_data;
-  wire wr_done;
-  wire wr_half;
+  wire wr_ending;
+  wire wr_ending_half;
   wire [UNPACK_STAGES-1:0] unpack_valid;
   wire [UNPACK_STAGES*HW_SLOT_W-1:0] unpack_slots;
 
   hw_hdr_unpack u_unpack (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .job_kill     (job_kill),
-      .step_valid   (step_valid),
-      .step_slot    (step_slot),
-      .step_half    (step_half),
-      .step_code    (step_code),
-      .step_index   (step_index),
-      .step_unzigzag(step_unzigzag),
-      .step_negate  (step_negate),
-      .step_last    (step_last),
-      .step_data    (win_data[HW_DATA_W-1:0]),
-      .wr_en        (wr_en),
-      .wr_addr      (wr_addr),
-      .wr_data      (wr_data),
-      .wr_done      (wr_done),
-      .wr_half      (wr_half),
-      .unpack_valid (unpack_valid),
-      .unpack_slots (unpack_slots)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .job_kill      (job_kill),
+      .step_valid    (step_valid),
+      .step_slot     (step_slot),
+      .step_half     (step_half),
+      .step_code     (step_code),
+      .step_index    (step_index),
+      .step_unzigzag (step_unzigzag),
+      .step_negate   (step_negate),
+      .step_last     (step_last),
+      .step_data     (win_data[HW_DATA_W-1:0]),
+      .wr_en         (wr_en),
+      .wr_addr       (wr_addr),
+      .wr_data       (wr_data),
+      .wr_ending     (wr_ending),
+      .wr_ending_half(wr_ending_half),
+      .unpack_valid  (unpack_valid),
+      .unpack_slots  (unpack_slots)
   );
 
   hw_hdr_rbuf u_rbuf (
@@ -290,44 +293,44 @@ module hw_hdr (
   );
 
   // patch list
-  wire patch_done;
-  wire patch_done_half;
+  wire patch_ending;
+  wire patch_ending_half;
   wire [PATCH_STAGES-1:0] patch_valid;
   wire [PATCH_STAGES*HW_SLOT_W-1:0] patch_slots;
 
   hw_hdr_patch u_patch (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .job_kill        (job_kill),
-      .list_valid      (list_valid),
-      .list_slot       (step_slot),
-      .list_half       (step_half),
-      .list_first      (list_first),
-      .list_last       (list_last),
-      .list_lanes      (list_lanes),
-      .list_code       (list_code),
-      .list_patch_width(list_patch_width),
-      .list_width      (list_width),
-      .list_len        (list_len),
-      .list_soff       (list_soff),
-      .list_doff       (list_doff),
-      .list_data       (win_list),
-      .pt_wr_valid     (pt_wr_valid),
-      .pt_wr_half      (pt_wr_half),
-      .pt_wr_clear     (pt_wr_clear),
-      .pt_wr_lanes     (pt_wr_lanes),
-      .pt_wr_ordinal   (pt_wr_ordinal),
-      .pt_wr_index     (pt_wr_index),
-      .pt_wr_value     (pt_wr_value),
-      .patch_done      (patch_done),
-      .patch_done_half (patch_done_half),
-      .patch_fail      (patch_fail),
-      .patch_fail_slot (patch_fail_slot),
-      .patch_fail_code (patch_fail_code),
-      .patch_fail_soff (patch_fail_soff),
-      .patch_fail_doff (patch_fail_doff),
-      .patch_valid     (patch_valid),
-      .patch_slots     (patch_slots)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .job_kill         (job_kill),
+      .list_valid       (list_valid),
+      .list_slot        (step_slot),
+      .list_half        (step_half),
+      .list_first       (list_first),
+      .list_last        (list_last),
+      .list_lanes       (list_lanes),
+      .list_code        (list_code),
+      .list_patch_width (list_patch_width),
+      .list_width       (list_width),
+      .list_len         (list_len),
+      .list_soff        (list_soff),
+      .list_doff        (list_doff),
+      .list_data        (win_list),
+      .pt_wr_valid      (pt_wr_valid),
+      .pt_wr_half       (pt_wr_half),
+      .pt_wr_clear      (pt_wr_clear),
+      .pt_wr_lanes      (pt_wr_lanes),
+      .pt_wr_ordinal    (pt_wr_ordinal),
+      .pt_wr_index      (pt_wr_index),
+      .pt_wr_value      (pt_wr_value),
+      .patch_ending     (patch_ending),
+      .patch_ending_half(patch_ending_half),
+      .patch_fail       (patch_fail),
+      .patch_fail_slot  (patch_fail_slot),
+      .patch_fail_code  (patch_fail_code),
+      .patch_fail_soff  (patch_fail_soff),
+      .patch_fail_doff  (patch_fail_doff),
+      .patch_valid      (patch_valid),
+      .patch_slots      (patch_slots)
   );
 
   assign patch_idle = ~|patch_valid;
@@ -358,12 +361,10 @@ module hw_hdr (
       .fifo_count(cmd_count)
   );
 
-  wire head_uses_half;
-  wire [HW_SLOT_W-1:0] head_slot;
+  wire head_uses_half = cmd_out_data[CMD_W-1];
+  wire [HW_SLOT_W-1:0] head_slot = cmd_out_data[CMD_W-2-:HW_SLOT_W];
+  wire head_half = cmd_out_data[RC_HALF_BIT];
   wire [HW_SLOT_W-1:0] push_slot = cmd_in_data[CMD_W-2-:HW_SLOT_W];
-
-  assign {head_uses_half, head_slot, rc_type, rc_len, rc_half, rc_first, rc_delta, rc_fixed,
-          rc_eoj, rc_soff, rc_doff} = cmd_out_data;
 
   // buffer halves
   reg [HALVES-1:0] half_owned_q;
@@ -374,18 +375,51 @@ module hw_hdr (
 
   // a command dropped for a kill never reaches hw_dec, so its half is freed here
   wire head_killed = cmd_out_valid && job_kill[head_slot];
-  // the last group or patch list of a half is written in this cycle, so hw_dec can read it from
-  // the next
-  wire last_write = (wr_done && (wr_half == rc_half)) ||
-      (patch_done && (patch_done_half == rc_half));
-  wire head_ready = !head_uses_half || half_written_q[rc_half] || last_write;
-  wire rc_fire = rc_valid && rc_ready;
+  // the last group or patch list of a half is written in the next cycle, which is when the
+  // command leaves the slice, so hw_dec reads it no earlier than the cycle after
+  wire last_write = (wr_ending && (wr_ending_half == head_half)) ||
+      (patch_ending && (patch_ending_half == head_half));
+  wire head_ready = !head_uses_half || half_written_q[head_half] || last_write;
 
-  assign rc_valid = cmd_out_valid && !head_killed && head_ready;
-  assign rc_slot = head_slot;
-  assign cmd_pop = rc_fire || head_killed;
+  // command slice
+  wire rc_in_valid = cmd_out_valid && !head_killed && head_ready;
+  wire rc_in_ready;
+  wire rc_push = rc_in_valid && rc_in_ready;
+  wire rc_uses_half;
+  wire [CMD_W-1:0] rc_data;
+  wire rc_killed = job_kill[rc_slot];
+  wire rc_take = rc_valid && rc_ready && !rc_killed;
+  reg [HW_SLOT_W-1:0] rc_spare_slot_q;
 
-  assign alloc_ok = ~&half_owned_q;
+  hw_skid #(
+      .WIDTH(CMD_W)
+  ) u_rc (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .skid_flush(1'b0),
+      .in_valid  (rc_in_valid),
+      .in_ready  (rc_in_ready),
+      .in_data   (cmd_out_data),
+      .out_valid (rc_valid),
+      .out_ready (rc_ready || rc_killed),
+      .out_data  (rc_data)
+  );
+
+  assign {rc_uses_half, rc_slot, rc_type, rc_len, rc_half, rc_first, rc_delta, rc_fixed, rc_eoj,
+          rc_soff, rc_doff} = rc_data;
+
+  assign cmd_pop = rc_push || head_killed;
+
+  // the newest entry sits in the spare whenever the spare is full
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rc_spare_slot_q <= {HW_SLOT_W{1'b0}};
+    end else if (rc_push) begin
+      rc_spare_slot_q <= head_slot;
+    end
+  end
+
+  assign alloc_ok   = ~&half_owned_q;
   assign alloc_half = half_owned_q[half_next_q] ? !half_next_q : half_next_q;
 
   integer h;
@@ -407,10 +441,11 @@ module hw_hdr (
         end else if (half_owned_q[h] && job_kill[half_slot_q[h*HW_SLOT_W+:HW_SLOT_W]]) begin
           half_owned_q[h] <= 1'b0;
         end else begin
-          if ((wr_done && (wr_half == h[0])) || (patch_done && (patch_done_half == h[0]))) begin
+          if ((wr_ending && (wr_ending_half == h[0])) ||
+              (patch_ending && (patch_ending_half == h[0]))) begin
             half_written_q[h] <= 1'b1;
           end
-          if (rc_fire && head_uses_half && (rc_half == h[0])) begin
+          if (rc_take && rc_uses_half && (rc_half == h[0])) begin
             half_issued_q[h] <= 1'b1;
           end
           if (rb_release && (rb_release_half == h[0]) && half_issued_q[h]) begin
@@ -465,6 +500,9 @@ module hw_hdr (
           (unpack_valid[1] && (unpack_slots[HW_SLOT_W+:HW_SLOT_W] == b[HW_SLOT_W-1:0])) ||
           (|(patch_valid & patch_match[b*PATCH_STAGES+:PATCH_STAGES])) ||
           (slot_cmds_q[b] != {(CMD_DEPTH_W + 1) {1'b0}}) ||
+          (rc_valid && (rc_slot == b[HW_SLOT_W-1:0])) ||
+          (!rc_in_ready && (rc_spare_slot_q == b[HW_SLOT_W-1:0])) ||
+          (!sb_ready && (win_spare_slot == b[HW_SLOT_W-1:0])) ||
           (half_owned_q[0] && (half_slot_q[0+:HW_SLOT_W] == b[HW_SLOT_W-1:0])) ||
           (half_owned_q[1] && (half_slot_q[HW_SLOT_W+:HW_SLOT_W] == b[HW_SLOT_W-1:0]));
     end

@@ -131,55 +131,6 @@ module hw_hdr_parse (
   output wire [HW_SOFF_W-1:0] err_soff;
   output wire [HW_DOFF_W-1:0] err_doff;
 
-  function [WIDTH_W-1:0] code_width;
-    input [4:0] code;
-    begin
-      case (code)
-        5'd24:   code_width = 7'd26;
-        5'd25:   code_width = 7'd28;
-        5'd26:   code_width = 7'd30;
-        5'd27:   code_width = 7'd32;
-        5'd28:   code_width = 7'd40;
-        5'd29:   code_width = 7'd48;
-        5'd30:   code_width = 7'd56;
-        5'd31:   code_width = 7'd64;
-        default: code_width = {2'b00, code} + 7'd1;
-      endcase
-    end
-  endfunction
-
-  function [4:0] closest_code;
-    input [WIDTH_W-1:0] bits;
-    begin
-      if (bits <= 7'd24) begin
-        closest_code = bits[4:0] - 5'd1;
-      end else if (bits <= 7'd26) begin
-        closest_code = 5'd24;
-      end else if (bits <= 7'd28) begin
-        closest_code = 5'd25;
-      end else if (bits <= 7'd30) begin
-        closest_code = 5'd26;
-      end else if (bits <= 7'd32) begin
-        closest_code = 5'd27;
-      end else if (bits <= 7'd40) begin
-        closest_code = 5'd28;
-      end else if (bits <= 7'd48) begin
-        closest_code = 5'd29;
-      end else if (bits <= 7'd56) begin
-        closest_code = 5'd30;
-      end else begin
-        closest_code = 5'd31;
-      end
-    end
-  endfunction
-
-  function [HW_VALUE_W-1:0] unzigzag;
-    input [HW_VALUE_W-1:0] value;
-    begin
-      unzigzag = {1'b0, value[HW_VALUE_W-1:1]} ^ {HW_VALUE_W{value[0]}};
-    end
-  endfunction
-
   reg [2:0] state_q;
   reg [HW_SLOT_W-1:0] run_slot_q;
   reg [HW_SOFF_W-1:0] run_soff_q;
@@ -212,98 +163,75 @@ module hw_hdr_parse (
   reg [HW_SOFF_W-1:0] err_soff_q;
   reg [HW_DOFF_W-1:0] err_doff_q;
 
-  // header fields
-  wire [7:0] byte0 = win_data[7:0];
-  wire [7:0] byte1 = win_data[15:8];
-  wire [1:0] head_type = byte0[7:6];
-  wire [4:0] head_code = byte0[5:1];
-  wire [HW_RUN_LEN_W-1:0] head_len = {byte0[0], byte1} + 10'd1;
+  // header decode
   wire signed_job = job_signed[win_slot];
   wire window_killed = job_kill[win_slot];
-
-  // short repeat
-  wire [2:0] repeat_size = byte0[5:3];
-  wire [WIN_COUNT_W-1:0] repeat_need = {5'd0, repeat_size} + 8'd2;
-  wire [HW_RUN_LEN_W-1:0] repeat_len = {7'd0, byte0[2:0]} + 10'd3;
-  wire [HW_VALUE_W-1:0] repeat_be;
-  wire [HW_VALUE_W-1:0] repeat_raw = repeat_be >> {~repeat_size, 3'b000};
-  wire [HW_VALUE_W-1:0] repeat_value = signed_job ? unzigzag(repeat_raw) : repeat_raw;
-
-  genvar gi;
-  generate
-    for (gi = 0; gi < 8; gi = gi + 1) begin : g_repeat
-      assign repeat_be[HW_VALUE_W-1-8*gi-:8] = win_data[8*(gi+1)+:8];
-    end
-  endgenerate
-
-  // patched-base header and sign-magnitude base
-  wire [7:0] byte2 = win_data[23:16];
-  wire [7:0] byte3 = win_data[31:24];
-  wire [2:0] pb_base_size = byte2[7:5];
-  wire [WIDTH_W-1:0] pb_patch_width = code_width(byte2[4:0]);
-  wire [WIDTH_W-1:0] pb_entry_bits = pb_patch_width + {4'd0, byte3[7:5]} + 7'd1;
-  wire [4:0] pb_entry_code = closest_code(pb_entry_bits);
-  wire pb_width_bad = pb_entry_bits > 7'd64;
-  wire [WIN_COUNT_W-1:0] pb_need = {5'd0, pb_base_size} + 8'd5;
-  wire [HW_VALUE_W-1:0] pb_be;
-  wire [HW_VALUE_W-1:0] pb_raw = pb_be >> {~pb_base_size, 3'b000};
-  wire [HW_VALUE_W-1:0] pb_sign_mask = {{(HW_VALUE_W - 8) {1'b0}}, 8'h80} << {pb_base_size, 3'b000};
-  wire pb_sign = |(pb_raw & pb_sign_mask);
-  wire [HW_VALUE_W-1:0] pb_magnitude = pb_raw & ~pb_sign_mask;
-
-  generate
-    for (gi = 0; gi < BASE_BYTES_MAX; gi = gi + 1) begin : g_base
-      assign pb_be[HW_VALUE_W-1-8*gi-:8] = win_data[8*(PB_HEAD_BYTES+gi)+:8];
-    end
-  endgenerate
-
-  // base varint after a delta header, delta-base varint at the head
-  wire [7:0] base_avail = (win_count > 8'd2) ? win_count - 8'd2 : 8'd0;
+  wire [1:0] head_type;
+  wire [4:0] head_code;
+  wire [HW_RUN_LEN_W-1:0] head_len;
+  wire head_delta;
+  wire [WIDTH_W-1:0] head_width;
+  wire [4:0] head_lanes;
+  wire [STEPS_W-1:0] head_steps;
+  wire [STEP_BYTES_W-1:0] head_step_bytes;
+  wire [STEP_BYTES_W-1:0] head_last_bytes;
+  wire head_buffer;
+  wire [WIN_COUNT_W-1:0] repeat_need;
+  wire [HW_RUN_LEN_W-1:0] repeat_len;
+  wire [HW_VALUE_W-1:0] repeat_value;
+  wire [WIN_COUNT_W-1:0] pb_need;
+  wire pb_width_bad;
+  wire [WIDTH_W-1:0] pb_patch_width;
+  wire [4:0] pb_entry_code;
+  wire [WIDTH_W-1:0] pb_entry_width;
+  wire [4:0] pb_entries;
+  wire pb_sign;
+  wire [HW_VALUE_W-1:0] pb_magnitude;
   wire base_found;
   wire base_long;
   wire [3:0] base_len;
-  wire [HW_VALUE_W-1:0] base_raw;
+  wire [HW_VALUE_W-1:0] base_value;
   wire slope_found;
   wire slope_long;
   wire [3:0] slope_len;
-  wire [HW_VALUE_W-1:0] slope_raw;
+  wire slope_negate;
+  wire [HW_VALUE_W-1:0] slope_value;
 
-  hw_hdr_varint u_base (
-      .var_bytes(win_data[16+:80]),
-      .var_avail(base_avail),
-      .var_found(base_found),
-      .var_long (base_long),
-      .var_len  (base_len),
-      .var_value(base_raw)
+  hw_hdr_head u_head (
+      .head_bytes     (win_data),
+      .head_avail     (win_count),
+      .head_signed    (signed_job),
+      .head_type      (head_type),
+      .head_code      (head_code),
+      .head_len       (head_len),
+      .head_delta     (head_delta),
+      .head_width     (head_width),
+      .head_lanes     (head_lanes),
+      .head_steps     (head_steps),
+      .head_step_bytes(head_step_bytes),
+      .head_last_bytes(head_last_bytes),
+      .head_buffer    (head_buffer),
+      .repeat_need    (repeat_need),
+      .repeat_len     (repeat_len),
+      .repeat_value   (repeat_value),
+      .pb_need        (pb_need),
+      .pb_width_bad   (pb_width_bad),
+      .pb_patch_width (pb_patch_width),
+      .pb_entry_code  (pb_entry_code),
+      .pb_entry_width (pb_entry_width),
+      .pb_entries     (pb_entries),
+      .pb_sign        (pb_sign),
+      .pb_magnitude   (pb_magnitude),
+      .base_found     (base_found),
+      .base_long      (base_long),
+      .base_len       (base_len),
+      .base_value     (base_value),
+      .slope_found    (slope_found),
+      .slope_long     (slope_long),
+      .slope_len      (slope_len),
+      .slope_negate   (slope_negate),
+      .slope_value    (slope_value)
   );
-
-  hw_hdr_varint u_slope (
-      .var_bytes(win_data[0+:80]),
-      .var_avail(win_count),
-      .var_found(slope_found),
-      .var_long (slope_long),
-      .var_len  (slope_len),
-      .var_value(slope_raw)
-  );
-
-  wire [HW_VALUE_W-1:0] base_value = signed_job ? unzigzag(base_raw) : base_raw;
-  wire [HW_VALUE_W-1:0] slope_value = unzigzag(slope_raw);
-
-  // packed data geometry
-  wire head_delta = head_type == RUN_DELTA;
-  wire [HW_RUN_LEN_W-1:0] head_values = head_delta ? head_len - 10'd2 : head_len;
-  wire [WIDTH_W-1:0] head_width = code_width(head_code);
-  wire head_wide = head_code >= 5'd28;
-  wire [4:0] head_lanes = head_wide ? 5'd8 : 5'd16;
-  wire [STEPS_W-1:0] head_steps = head_wide ?
-      head_values[9:3] + {6'd0, |head_values[2:0]} :
-      {1'b0, head_values[9:4]} + {6'd0, |head_values[3:0]};
-  wire [3:0] head_rem = head_wide ? {1'b0, head_values[2:0]} : head_values[3:0];
-  wire [4:0] head_last_lanes = (head_rem == 4'd0) ? head_lanes : {1'b0, head_rem};
-  wire [9:0] head_last_bits = head_last_lanes * head_width;
-  wire [STEP_BYTES_W-1:0] head_last_bytes = head_last_bits[9:3] + {6'd0, |head_last_bits[2:0]};
-  wire [STEP_BYTES_W-1:0] head_step_bytes = head_wide ? head_width : {head_width[5:0], 1'b0};
-  wire head_buffer = !head_delta || ((head_code != 5'd0) && (head_len > 10'd2));
 
   wire data_last = run_steps_q == {{(STEPS_W - 1) {1'b0}}, 1'b1};
   wire [STEP_BYTES_W-1:0] data_need = data_last ? run_last_bytes_q : run_step_bytes_q;
@@ -599,15 +527,15 @@ module hw_hdr_parse (
       run_width_q <= head_width;
       run_patch_width_q <= pb_patch_width;
       run_entry_code_q <= pb_entry_code;
-      run_entry_width_q <= code_width(pb_entry_code);
-      run_entries_q <= (head_type == RUN_PATCHED) ? byte3[4:0] : 5'd0;
+      run_entry_width_q <= pb_entry_width;
+      run_entries_q <= (head_type == RUN_PATCHED) ? pb_entries : 5'd0;
       list_step_q <= {LIST_STEP_W{1'b0}};
     end
     if (list_take) begin
       list_step_q <= list_step_q + {{(LIST_STEP_W - 1) {1'b0}}, 1'b1};
     end
     if (varint_take) begin
-      run_negate_q <= slope_raw[0];
+      run_negate_q <= slope_negate;
       run_slope_q  <= slope_value;
     end
     if (alloc_take) begin

@@ -22,8 +22,8 @@ module hw_hdr_patch (
     pt_wr_ordinal,
     pt_wr_index,
     pt_wr_value,
-    patch_done,
-    patch_done_half,
+    patch_ending,
+    patch_ending_half,
     patch_fail,
     patch_fail_slot,
     patch_fail_code,
@@ -40,10 +40,8 @@ module hw_hdr_patch (
   `include "hw_tok.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam CODES = 32;
   localparam LIST_BYTES = 80;
   localparam LIST_W = LIST_BYTES * 8;
-  localparam PAD_W = LIST_W + HW_VALUE_W - 1;
   localparam WIDTH_W = 7;
   localparam LANE_W = 4;
   localparam QUADS = 4;
@@ -83,8 +81,8 @@ module hw_hdr_patch (
   output wire [HW_LANES*PT_ORDINAL_W-1:0] pt_wr_ordinal;
   output wire [HW_LANES*PT_INDEX_W-1:0] pt_wr_index;
   output wire [LANES_W-1:0] pt_wr_value;
-  output wire patch_done;
-  output wire patch_done_half;
+  output wire patch_ending;
+  output wire patch_ending_half;
   output wire patch_fail;
   output wire [HW_SLOT_W-1:0] patch_fail_slot;
   output wire [7:0] patch_fail_code;
@@ -93,46 +91,20 @@ module hw_hdr_patch (
   output wire [STAGES-1:0] patch_valid;
   output wire [STAGES*HW_SLOT_W-1:0] patch_slots;
 
-  function integer code_bits;
-    input integer code;
-    begin
-      if (code < 24) begin
-        code_bits = code + 1;
-      end else if (code < 28) begin
-        code_bits = 26 + 2 * (code - 24);
-      end else begin
-        code_bits = 40 + 8 * (code - 28);
-      end
-    end
-  endfunction
-
-  // big-endian bit order, first byte on top
-  wire [LIST_W-1:0] block;
-  wire [PAD_W-1:0] block_pad = {{(HW_VALUE_W - 1) {1'b0}}, block};
-  wire [LANES_W-1:0] fields;
+  wire [ LANES_W-1:0] fields;
   wire [HW_LANES-1:0] lanes_used;
 
-  genvar gi;
-  genvar gc;
-  generate
-    for (gi = 0; gi < LIST_BYTES; gi = gi + 1) begin : g_swap
-      assign block[LIST_W-1-8*gi-:8] = list_data[8*gi+:8];
-    end
+  hw_hdr_fields #(
+      .BLOCK_BYTES(LIST_BYTES)
+  ) u_fields (
+      .fields_block(list_data),
+      .fields_code (list_code),
+      .fields_value(fields)
+  );
 
-    // one candidate entry per width code
+  genvar gi;
+  generate
     for (gi = 0; gi < HW_LANES; gi = gi + 1) begin : g_lane
-      wire [CODES*HW_VALUE_W-1:0] candidates;
-      for (gc = 0; gc < CODES; gc = gc + 1) begin : g_code
-        localparam integer BITS = code_bits(gc);
-        localparam integer LOW = LIST_W - (gi + 1) * BITS;
-        localparam [HW_VALUE_W-1:0] MASK = {HW_VALUE_W{1'b1}} >> (HW_VALUE_W - BITS);
-        if (LOW >= 0) begin : g_fit
-          assign candidates[gc*HW_VALUE_W+:HW_VALUE_W] = block_pad[LOW+:HW_VALUE_W] & MASK;
-        end else begin : g_none
-          assign candidates[gc*HW_VALUE_W+:HW_VALUE_W] = {HW_VALUE_W{1'b0}};
-        end
-      end
-      assign fields[gi*HW_VALUE_W+:HW_VALUE_W] = candidates[list_code*HW_VALUE_W+:HW_VALUE_W];
       assign lanes_used[gi] = list_lanes > gi;
     end
   endgenerate
@@ -413,7 +385,6 @@ module hw_hdr_patch (
   reg [HW_SLOT_W-1:0] write_slot_q;
   reg write_half_q;
   reg write_clear_q;
-  reg write_done_q;
   reg [HW_LANES-1:0] write_lanes_q;
   reg [HW_LANES*PT_ORDINAL_W-1:0] write_ordinal_q;
   reg [HW_LANES*PT_INDEX_W-1:0] write_index_q;
@@ -427,11 +398,9 @@ module hw_hdr_patch (
     if (!rst_n) begin
       write_valid_q <= 1'b0;
       write_slot_q <= {HW_SLOT_W{1'b0}};
-      write_done_q <= 1'b0;
       fail_q <= 1'b0;
     end else begin
       write_valid_q <= place_live;
-      write_done_q <= place_live && place_last_q && !place_fault && !run_faulted;
       fail_q <= raise;
       if (place_valid_q) begin
         write_slot_q <= place_slot_q;
@@ -466,15 +435,18 @@ module hw_hdr_patch (
 
   wire write_live = !job_kill[write_slot_q];
 
-  assign pt_wr_valid = write_valid_q && write_live;
+  // a write in the first cycle of a kill still goes out, to a half that the kill frees and
+  // whose next owner clears the table with its own first write
+  assign pt_wr_valid = write_valid_q;
   assign pt_wr_half = write_half_q;
   assign pt_wr_clear = write_clear_q;
   assign pt_wr_lanes = write_lanes_q;
   assign pt_wr_ordinal = write_ordinal_q;
   assign pt_wr_index = write_index_q;
   assign pt_wr_value = write_value_q;
-  assign patch_done = write_done_q && write_live;
-  assign patch_done_half = write_half_q;
+  // the last list of a half is written in the next cycle
+  assign patch_ending = place_live && place_last_q && !place_fault && !run_faulted;
+  assign patch_ending_half = place_half_q;
   assign patch_fail = fail_q && write_live;
   assign patch_fail_slot = write_slot_q;
   assign patch_fail_code = fail_code_q;

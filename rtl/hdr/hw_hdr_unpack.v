@@ -14,8 +14,8 @@ module hw_hdr_unpack (
     wr_en,
     wr_addr,
     wr_data,
-    wr_done,
-    wr_half,
+    wr_ending,
+    wr_ending_half,
     unpack_valid,
     unpack_slots
 );
@@ -26,10 +26,8 @@ module hw_hdr_unpack (
   `include "hw_tok.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam CODES = 32;
-  localparam BLOCK_W = HW_DATA_W;
-  localparam PAD_W = BLOCK_W + HW_VALUE_W - 1;
   localparam LANE_W = 4;
+  localparam LANES_W = HW_LANES * HW_VALUE_W;
   localparam STAGES = 2;
 
   input wire clk;
@@ -43,56 +41,24 @@ module hw_hdr_unpack (
   input wire step_unzigzag;
   input wire step_negate;
   input wire step_last;
-  input wire [BLOCK_W-1:0] step_data;
+  input wire [HW_DATA_W-1:0] step_data;
   output wire [RB_BANKS-1:0] wr_en;
   output wire [RB_BANKS*RB_ADDR_W-1:0] wr_addr;
   output wire [RB_BANKS*HW_VALUE_W-1:0] wr_data;
-  output wire wr_done;
-  output wire wr_half;
+  output wire wr_ending;
+  output wire wr_ending_half;
   output wire [STAGES-1:0] unpack_valid;
   output wire [STAGES*HW_SLOT_W-1:0] unpack_slots;
 
-  function integer code_bits;
-    input integer code;
-    begin
-      if (code < 24) begin
-        code_bits = code + 1;
-      end else if (code < 28) begin
-        code_bits = 26 + 2 * (code - 24);
-      end else begin
-        code_bits = 40 + 8 * (code - 28);
-      end
-    end
-  endfunction
-
-  // big-endian bit order, first byte on top
-  wire [BLOCK_W-1:0] block;
-  wire [PAD_W-1:0] block_pad = {{(HW_VALUE_W - 1) {1'b0}}, block};
   wire [HW_LANES*HW_VALUE_W-1:0] fields;
 
-  genvar gi;
-  genvar gc;
-  generate
-    for (gi = 0; gi < HW_BEAT_BYTES; gi = gi + 1) begin : g_swap
-      assign block[BLOCK_W-1-8*gi-:8] = step_data[8*gi+:8];
-    end
-
-    // one candidate field per width code
-    for (gi = 0; gi < HW_LANES; gi = gi + 1) begin : g_lane
-      wire [CODES*HW_VALUE_W-1:0] candidates;
-      for (gc = 0; gc < CODES; gc = gc + 1) begin : g_code
-        localparam integer BITS = code_bits(gc);
-        localparam integer LOW = BLOCK_W - (gi + 1) * BITS;
-        localparam [HW_VALUE_W-1:0] MASK = {HW_VALUE_W{1'b1}} >> (HW_VALUE_W - BITS);
-        if (LOW >= 0) begin : g_fit
-          assign candidates[gc*HW_VALUE_W+:HW_VALUE_W] = block_pad[LOW+:HW_VALUE_W] & MASK;
-        end else begin : g_none
-          assign candidates[gc*HW_VALUE_W+:HW_VALUE_W] = {HW_VALUE_W{1'b0}};
-        end
-      end
-      assign fields[gi*HW_VALUE_W+:HW_VALUE_W] = candidates[step_code*HW_VALUE_W+:HW_VALUE_W];
-    end
-  endgenerate
+  hw_hdr_fields #(
+      .BLOCK_BYTES(HW_BEAT_BYTES)
+  ) u_fields (
+      .fields_block(step_data),
+      .fields_code (step_code),
+      .fields_value(fields)
+  );
 
   // field stage
   reg field_valid_q;
@@ -150,7 +116,6 @@ module hw_hdr_unpack (
   reg [HW_SLOT_W-1:0] value_slot_q;
   reg value_half_q;
   reg [HW_RUN_LEN_W-1:0] value_index_q;
-  reg value_last_q;
   reg value_wide_q;
   reg [HW_LANES*HW_VALUE_W-1:0] value_q;
 
@@ -167,17 +132,24 @@ module hw_hdr_unpack (
       value_slot_q <= field_slot_q;
       value_half_q <= field_half_q;
       value_index_q <= field_index_q;
-      value_last_q <= field_last_q;
       value_wide_q <= field_wide_q;
       value_q <= value_d;
     end
   end
 
   // lanes to banks
-  // a delta step starts at index 2 mod 16, so its last lanes land in the next group. An
-  // index past 511 only comes from the padding lanes of a run's last step and is not written.
+  // a step starts at index 0 or 2 mod 8, because a delta run's first step starts at 2 and
+  // steps advance by 8 or 16 lanes, so two rotate stages place every lane. A delta step's
+  // last lanes land in the next group. An index past 511 only comes from the padding lanes
+  // of a run's last step and is not written.
   wire value_write = value_valid_q && !job_kill[value_slot_q];
+  wire [LANES_W-1:0] rotate_eight = value_index_q[3] ?
+      {value_q[LANES_W-8*HW_VALUE_W-1:0], value_q[LANES_W-1-:8*HW_VALUE_W]} : value_q;
+  wire [LANES_W-1:0] rotate_two = value_index_q[1] ?
+      {rotate_eight[LANES_W-2*HW_VALUE_W-1:0], rotate_eight[LANES_W-1-:2*HW_VALUE_W]} :
+      rotate_eight;
 
+  genvar gi;
   generate
     for (gi = 0; gi < RB_BANKS; gi = gi + 1) begin : g_bank
       wire [LANE_W:0] offset = {1'b0, gi[LANE_W-1:0]} - {1'b0, value_index_q[LANE_W-1:0]};
@@ -187,12 +159,13 @@ module hw_hdr_unpack (
       wire lane_used = !value_wide_q || !lane[LANE_W-1];
       assign wr_en[gi] = value_write && lane_used && !group[RB_GROUP_W];
       assign wr_addr[gi*RB_ADDR_W+:RB_ADDR_W] = {value_half_q, group[RB_GROUP_W-1:0]};
-      assign wr_data[gi*HW_VALUE_W+:HW_VALUE_W] = value_q[lane*HW_VALUE_W+:HW_VALUE_W];
+      assign wr_data[gi*HW_VALUE_W+:HW_VALUE_W] = rotate_two[gi*HW_VALUE_W+:HW_VALUE_W];
     end
   endgenerate
 
-  assign wr_done = value_write && value_last_q;
-  assign wr_half = value_half_q;
+  // the last group of a half is written in the next cycle
+  assign wr_ending = field_valid_q && field_last_q && !job_kill[field_slot_q];
+  assign wr_ending_half = field_half_q;
   assign unpack_valid = {value_valid_q, field_valid_q};
   assign unpack_slots = {value_slot_q, field_slot_q};
 

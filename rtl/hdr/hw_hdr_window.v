@@ -25,7 +25,8 @@ module hw_hdr_window (
     win_eoj_doff,
     win_beat_valid,
     win_beat_slot,
-    win_held
+    win_held,
+    win_spare_slot
 );
 
   // shared definitions, most of them unused in this unit
@@ -44,6 +45,7 @@ module hw_hdr_window (
   localparam TRANS_START_W = 16;
   localparam TRANS_W = TRANS_START_W + HW_SOFF_W;
   localparam LIST_W = 640;
+  localparam BEAT_W = HW_DATA_W + 7 + HW_SLOT_W + 1 + HW_SOFF_W + HW_DOFF_W;
 
   input wire clk;
   input wire rst_n;
@@ -72,15 +74,16 @@ module hw_hdr_window (
   output wire win_beat_valid;
   output wire [HW_SLOT_W-1:0] win_beat_slot;
   output wire win_held;
+  output wire [HW_SLOT_W-1:0] win_spare_slot;
 
-  // input beat register
-  reg beat_valid_q;
-  reg [HW_DATA_W-1:0] beat_data_q;
-  reg [6:0] beat_bytes_q;
-  reg [HW_SLOT_W-1:0] beat_slot_q;
-  reg beat_eoj_q;
-  reg [HW_SOFF_W-1:0] beat_soff_q;
-  reg [HW_DOFF_W-1:0] beat_doff_q;
+  // input beat slice
+  wire beat_valid;
+  wire [HW_DATA_W-1:0] beat_data;
+  wire [6:0] beat_bytes;
+  wire [HW_SLOT_W-1:0] beat_slot;
+  wire beat_eoj;
+  wire [HW_SOFF_W-1:0] beat_soff;
+  wire [HW_DOFF_W-1:0] beat_doff;
 
   // byte window, byte 0 at the head
   reg [WIN_W-1:0] win_q;
@@ -91,7 +94,7 @@ module hw_hdr_window (
   reg [HW_SOFF_W-1:0] last_soff_q;
   reg [HW_SOFF_W-1:0] head_soff_q;
 
-  wire beat_killed = beat_valid_q && job_kill[beat_slot_q];
+  wire beat_killed = beat_valid && job_kill[beat_slot];
   wire window_killed = job_kill[slot_q] && !first_q;
   wire sb_drop = job_kill[sb_slot];
 
@@ -104,49 +107,50 @@ module hw_hdr_window (
   /* verilator lint_off UNUSEDSIGNAL */
   wire [TRANS_DEPTH_W:0] trans_count;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire new_chunk = first_q || (beat_soff_q != last_soff_q);
+  wire new_chunk = first_q || (beat_soff != last_soff_q);
   wire trans_room = trans_in_ready || !new_chunk;
 
-  wire absorb = beat_valid_q && !beat_eoj_q && !beat_killed && (count_q <= WIN_ROOM) && trans_room;
-  wire beat_take = absorb || (win_eoj_pop && beat_valid_q);
-  wire sb_load = sb_valid && sb_ready && !sb_drop;
-
-  assign sb_ready = sb_drop || !beat_valid_q || absorb || beat_killed;
+  wire absorb = beat_valid && !beat_eoj && !beat_killed && (count_q <= WIN_ROOM) && trans_room;
+  wire beat_take = absorb || (win_eoj_pop && beat_valid);
+  wire sb_load = sb_valid && !sb_drop;
+  reg [HW_SLOT_W-1:0] spare_slot_q;
 
   // beat capture, bytes past sb_bytes cleared
   wire [HW_DATA_W-1:0] sb_mask = ~({HW_DATA_W{1'b1}} << {sb_bytes, 3'b000});
 
+  hw_skid #(
+      .WIDTH(BEAT_W)
+  ) u_beat (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .skid_flush(1'b0),
+      .in_valid  (sb_load),
+      .in_ready  (sb_ready),
+      .in_data   ({sb_data & sb_mask, sb_bytes, sb_slot, sb_eoj, sb_chunk_off, sb_dec_off}),
+      .out_valid (beat_valid),
+      .out_ready (beat_take || beat_killed),
+      .out_data  ({beat_data, beat_bytes, beat_slot, beat_eoj, beat_soff, beat_doff})
+  );
+
+  // the newest beat sits in the spare whenever the spare is full
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      beat_valid_q <= 1'b0;
-    end else if (sb_load) begin
-      beat_valid_q <= 1'b1;
-    end else if (beat_take || beat_killed) begin
-      beat_valid_q <= 1'b0;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (sb_load) begin
-      beat_data_q  <= sb_data & sb_mask;
-      beat_bytes_q <= sb_bytes;
-      beat_slot_q  <= sb_slot;
-      beat_eoj_q   <= sb_eoj;
-      beat_soff_q  <= sb_chunk_off;
-      beat_doff_q  <= sb_dec_off;
+      spare_slot_q <= {HW_SLOT_W{1'b0}};
+    end else if (sb_load && sb_ready) begin
+      spare_slot_q <= sb_slot;
     end
   end
 
   // join and shift
   wire [WIN_W-1:0] win_mask = ~({WIN_W{1'b1}} << {count_q, 3'b000});
-  wire [JOIN_W-1:0] beat_placed = {{WIN_W{1'b0}}, beat_data_q} << {count_q, 3'b000};
+  wire [JOIN_W-1:0] beat_placed = {{WIN_W{1'b0}}, beat_data} << {count_q, 3'b000};
   wire [JOIN_W-1:0] joined = {{HW_DATA_W{1'b0}}, win_q & win_mask} |
       (absorb ? beat_placed : {JOIN_W{1'b0}});
   // the top beat of the joined bytes is never kept, at most 192 bytes remain after a take
   /* verilator lint_off UNUSEDSIGNAL */
   wire [JOIN_W-1:0] shifted = joined >> {win_consume, 3'b000};
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [WIN_COUNT_W-1:0] count_in = absorb ? {1'b0, beat_bytes_q} : {WIN_COUNT_W{1'b0}};
+  wire [WIN_COUNT_W-1:0] count_in = absorb ? {1'b0, beat_bytes} : {WIN_COUNT_W{1'b0}};
 
   always @(posedge clk) begin
     win_q <= shifted[WIN_W-1:0];
@@ -165,14 +169,14 @@ module hw_hdr_window (
     end else begin
       count_q <= count_q - {1'b0, win_consume} + count_in;
       if (absorb) begin
-        slot_q <= beat_slot_q;
+        slot_q <= beat_slot;
         first_q <= 1'b0;
-        last_soff_q <= beat_soff_q;
+        last_soff_q <= beat_soff;
       end else if (win_eoj_pop) begin
         first_q <= 1'b1;
       end
       if (absorb && first_q) begin
-        head_doff_q <= beat_doff_q;
+        head_doff_q <= beat_doff;
       end else begin
         head_doff_q <= head_doff_q + {{(HW_DOFF_W - 7) {1'b0}}, win_consume};
       end
@@ -198,7 +202,7 @@ module hw_hdr_window (
       .fifo_flush(trans_flush),
       .in_valid  (trans_push),
       .in_ready  (trans_in_ready),
-      .in_data   ({beat_doff_q[TRANS_START_W-1:0], beat_soff_q}),
+      .in_data   ({beat_doff[TRANS_START_W-1:0], beat_soff}),
       .out_valid (trans_out_valid),
       .out_ready (trans_reached),
       .out_data  (trans_out_data),
@@ -220,12 +224,13 @@ module hw_hdr_window (
   assign win_head_doff = head_doff_q;
   assign win_head_soff = head_soff_q;
   assign win_soff_ok = !trans_reached;
-  assign win_eoj = beat_valid_q && beat_eoj_q && !beat_killed;
-  assign win_eoj_slot = beat_slot_q;
-  assign win_eoj_soff = beat_soff_q;
-  assign win_eoj_doff = beat_doff_q;
-  assign win_beat_valid = beat_valid_q;
-  assign win_beat_slot = beat_slot_q;
+  assign win_eoj = beat_valid && beat_eoj && !beat_killed;
+  assign win_eoj_slot = beat_slot;
+  assign win_eoj_soff = beat_soff;
+  assign win_eoj_doff = beat_doff;
+  assign win_beat_valid = beat_valid;
+  assign win_beat_slot = beat_slot;
   assign win_held = (count_q != {WIN_COUNT_W{1'b0}}) || trans_out_valid;
+  assign win_spare_slot = spare_slot_q;
 
 endmodule

@@ -293,6 +293,10 @@ class Harness:
     def command(self):
         dut = self.dut
         slot = int(dut.rc_slot.value)
+        # the command slice may still offer a command in the first cycle of its slot's kill,
+        # and hw_dec drops it there
+        if self.kill >> slot & 1:
+            return
         job = self.owner(slot)
         assert not job.killed, f"command for killed slot {slot}"
         got_eoj = int(dut.rc_eoj.value)
