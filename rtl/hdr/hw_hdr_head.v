@@ -160,6 +160,8 @@ module hw_hdr_head (
   assign pb_patch_width = code_width(byte2[4:0]);
   wire [WIDTH_W-1:0] pb_entry_bits = pb_patch_width + {4'd0, byte3[7:5]} + 7'd1;
   assign pb_entry_code = closest_code(pb_entry_bits);
+  assign pb_entry_width = code_width(pb_entry_code);
+  assign pb_entries = byte3[4:0];
   assign pb_width_bad = pb_entry_bits > 7'd64;
   assign pb_need = {5'd0, pb_base_size} + 8'd5;
   wire [HW_VALUE_W-1:0] pb_be;
@@ -197,11 +199,12 @@ module hw_hdr_head (
       .var_value(slope_raw)
   );
 
-  assign base_value  = head_signed ? unzigzag(base_raw) : base_raw;
-  assign slope_value = unzigzag(slope_raw);
+  assign base_value   = head_signed ? unzigzag(base_raw) : base_raw;
+  assign slope_value  = unzigzag(slope_raw);
+  assign slope_negate = slope_raw[0];
 
   // packed data geometry
-  assign head_delta  = head_type == RUN_DELTA;
+  assign head_delta   = head_type == RUN_DELTA;
   wire [HW_RUN_LEN_W-1:0] head_values = head_delta ? head_len - 10'd2 : head_len;
   assign head_width = code_width(head_code);
   wire head_wide = head_code >= 5'd28;
@@ -215,8 +218,5 @@ module hw_hdr_head (
   assign head_last_bytes = head_last_bits[9:3] + {6'd0, |head_last_bits[2:0]};
   assign head_step_bytes = head_wide ? head_width : {head_width[5:0], 1'b0};
   assign head_buffer = !head_delta || ((head_code != 5'd0) && (head_len > 10'd2));
-  assign pb_entry_width = code_width(pb_entry_code);
-  assign pb_entries = byte3[4:0];
-  assign slope_negate = slope_raw[0];
 
 endmodule
