@@ -39,7 +39,6 @@ module hw_hdr_window (
   localparam WIN_W = WIN_BYTES * 8;
   localparam WIN_COUNT_W = 8;
   localparam [WIN_COUNT_W-1:0] WIN_ROOM = 8'd128;
-  localparam JOIN_W = WIN_W + HW_DATA_W;
   localparam TRANS_DEPTH = 64;
   localparam TRANS_DEPTH_W = 6;
   localparam TRANS_START_W = 16;
@@ -143,17 +142,14 @@ module hw_hdr_window (
 
   // join and shift
   wire [WIN_W-1:0] win_mask = ~({WIN_W{1'b1}} << {count_q, 3'b000});
-  wire [JOIN_W-1:0] beat_placed = {{WIN_W{1'b0}}, beat_data} << {count_q, 3'b000};
-  wire [JOIN_W-1:0] joined = {{HW_DATA_W{1'b0}}, win_q & win_mask} |
-      (absorb ? beat_placed : {JOIN_W{1'b0}});
-  // the top beat of the joined bytes is never kept, at most 192 bytes remain after a take
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [JOIN_W-1:0] shifted = joined >> {win_consume, 3'b000};
-  /* verilator lint_on UNUSEDSIGNAL */
+  // a beat is only absorbed at 128 bytes or fewer, so the joined bytes always fit the window
+  wire [WIN_W-1:0] beat_placed = {{(WIN_W - HW_DATA_W) {1'b0}}, beat_data} << {count_q, 3'b000};
+  wire [WIN_W-1:0] joined = (win_q & win_mask) | (absorb ? beat_placed : {WIN_W{1'b0}});
+  wire [WIN_W-1:0] shifted = joined >> {win_consume, 3'b000};
   wire [WIN_COUNT_W-1:0] count_in = absorb ? {1'b0, beat_bytes} : {WIN_COUNT_W{1'b0}};
 
   always @(posedge clk) begin
-    win_q <= shifted[WIN_W-1:0];
+    win_q <= shifted;
   end
 
   always @(posedge clk or negedge rst_n) begin
