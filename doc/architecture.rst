@@ -119,6 +119,8 @@ Inflate engines (hw_inf)
 
 hw_inf holds eight engines. hw_chk hands a compressed chunk to an idle engine with a
 ticket (``tk_*``: engine, slot, body address and length, chunk-size limit, header offset).
+Tickets pass a two-entry register slice, so ``tk_ready`` comes from a flop, and from the
+cycle after a ticket is taken its engine is no longer reported idle and its slot is busy.
 The engine fetches the body through its own read client (1 + engine) into an input FIFO
 of at least two bursts, decodes raw Deflate stored, fixed and dynamic blocks, and writes
 its output as 128-byte lines to its staging producer port (1 + engine). A literal/length

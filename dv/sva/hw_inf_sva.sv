@@ -19,7 +19,12 @@ module hw_inf_sva (
     input logic [7:0] en_idle,
     input logic [8*2-1:0] en_slot,
     input logic [7:0] en_err_valid,
-    input logic [7:0] err_grant
+    input logic [7:0] err_grant,
+    input logic [7:0] en_start,
+    input logic tk_out_valid,
+    input logic [2:0] tk_out_engine,
+    input logic [7:0] tk_held_q,
+    input logic [1:0] tk_held_slot_q[0:7]
 );
 
   localparam int ENGINES = 8;
@@ -27,6 +32,16 @@ module hw_inf_sva (
   // tickets go to idle engines only
   a_tk_idle :
   assert property (@(posedge clk) disable iff (!rst_n) tk_valid && tk_ready |-> inf_idle[tk_engine]);
+
+  // a ticket waits in the slice for an idle engine that no other ticket holds
+  a_tk_once :
+  assert property (@(posedge clk) disable iff (!rst_n) tk_valid && tk_ready |-> !tk_held_q[tk_engine]);
+  a_tk_out_held :
+  assert property (@(posedge clk) disable iff (!rst_n) tk_out_valid |-> tk_held_q[tk_out_engine]);
+  a_start_one :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(en_start));
+  a_start_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) (en_start & ~en_idle) == '0);
 
   // one error report per cycle, granted to a waiting engine
   a_err_grant :
@@ -36,10 +51,15 @@ module hw_inf_sva (
 
   generate
     for (genvar e = 0; e < ENGINES; e++) begin : g_engine
-      // busy covers every engine that holds a slot
+      // busy covers every engine and every held ticket that holds a slot
       a_busy :
       assert property (@(posedge clk) disable iff (!rst_n)
           !en_idle[e] |-> inf_busy[en_slot[e*2+:2]]);
+      a_busy_held :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          tk_held_q[e] |-> inf_busy[tk_held_slot_q[e]] && !inf_idle[e]);
+      a_held_idle :
+      assert property (@(posedge clk) disable iff (!rst_n) tk_held_q[e] |-> en_idle[e]);
       a_idle_quiet :
       assert property (@(posedge clk) disable iff (!rst_n)
           en_idle[e] |-> !rd_req_valid[e] && !pl_valid[e] && !en_err_valid[e]);

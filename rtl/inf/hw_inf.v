@@ -82,19 +82,72 @@ module hw_inf (
   output wire [7:0] inf_err_code;
   output wire [HW_SOFF_W-1:0] inf_err_soff;
 
+  localparam TICKET_W = 3 + HW_SLOT_W + HW_ADDR_W + 2 * HW_CHUNK_LEN_W + HW_SOFF_W;
+
   genvar e;
   integer n;
 
-  // tickets: a ticket of a slot being killed still starts its engine, which closes the chunk
+  // tickets pass a register slice, so tk_ready comes from a flop; a ticket of a slot being
+  // killed still starts its engine, which closes the chunk
+  wire tk_take = tk_valid && tk_ready;
+  wire [TICKET_W-1:0] tk_data = {tk_engine, tk_slot, tk_addr, tk_len, tk_limit, tk_hdr_off};
+  wire tk_out_valid;
+  wire tk_out_ready;
+  wire [TICKET_W-1:0] tk_out_data;
+  wire [2:0] tk_out_engine;
+  wire [HW_SLOT_W-1:0] tk_out_slot;
+  wire [HW_ADDR_W-1:0] tk_out_addr;
+  wire [HW_CHUNK_LEN_W-1:0] tk_out_len;
+  wire [HW_CHUNK_LEN_W-1:0] tk_out_limit;
+  wire [HW_SOFF_W-1:0] tk_out_hdr_off;
+
+  hw_skid #(
+      .WIDTH(TICKET_W)
+  ) u_ticket_skid (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .skid_flush(1'b0),
+      .in_valid  (tk_valid),
+      .in_ready  (tk_ready),
+      .in_data   (tk_data),
+      .out_valid (tk_out_valid),
+      .out_ready (tk_out_ready),
+      .out_data  (tk_out_data)
+  );
+
+  assign {tk_out_engine, tk_out_slot, tk_out_addr, tk_out_len, tk_out_limit, tk_out_hdr_off} =
+      tk_out_data;
+
+  // an engine whose ticket waits in the slice is reported busy, not idle
   wire [HW_ENGINES-1:0] en_idle;
   wire [HW_ENGINES*HW_SLOT_W-1:0] en_slot;
   wire [HW_ENGINES-1:0] en_start;
-  wire tk_take = tk_valid && tk_ready;
+  reg [HW_ENGINES-1:0] tk_held_q;
+  reg [HW_SLOT_W-1:0] tk_held_slot_q[0:HW_ENGINES-1];
 
-  assign tk_ready = en_idle[tk_engine];
-  assign inf_idle = en_idle;
+  assign tk_out_ready = en_idle[tk_out_engine];
 
-  // busy per slot, from the engine state registers
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tk_held_q <= {HW_ENGINES{1'b0}};
+      for (n = 0; n < HW_ENGINES; n = n + 1) begin
+        tk_held_slot_q[n] <= {HW_SLOT_W{1'b0}};
+      end
+    end else begin
+      for (n = 0; n < HW_ENGINES; n = n + 1) begin
+        if (tk_take && (tk_engine == n[2:0])) begin
+          tk_held_q[n] <= 1'b1;
+          tk_held_slot_q[n] <= tk_slot;
+        end else if (en_start[n]) begin
+          tk_held_q[n] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  assign inf_idle = en_idle & ~tk_held_q;
+
+  // busy per slot, from the engine state and held ticket registers
   reg [HW_SLOTS-1:0] inf_busy_any;
 
   always @(*) begin
@@ -102,6 +155,9 @@ module hw_inf (
     for (n = 0; n < HW_ENGINES; n = n + 1) begin
       if (!en_idle[n]) begin
         inf_busy_any[en_slot[n*HW_SLOT_W+:HW_SLOT_W]] = 1'b1;
+      end
+      if (tk_held_q[n]) begin
+        inf_busy_any[tk_held_slot_q[n]] = 1'b1;
       end
     end
   end
@@ -163,17 +219,17 @@ module hw_inf (
   // engines
   generate
     for (e = 0; e < HW_ENGINES; e = e + 1) begin : g_engine
-      assign en_start[e] = tk_take && (tk_engine == e);
+      assign en_start[e] = tk_out_valid && tk_out_ready && (tk_out_engine == e);
 
       hw_inf_engine u_engine (
           .clk          (clk),
           .rst_n        (rst_n),
           .en_start     (en_start[e]),
-          .en_slot      (tk_slot),
-          .en_addr      (tk_addr),
-          .en_len       (tk_len),
-          .en_limit     (tk_limit),
-          .en_hdr_off   (tk_hdr_off),
+          .en_slot      (tk_out_slot),
+          .en_addr      (tk_out_addr),
+          .en_len       (tk_out_len),
+          .en_limit     (tk_out_limit),
+          .en_hdr_off   (tk_out_hdr_off),
           .job_kill     (job_kill),
           .en_idle      (en_idle[e]),
           .en_slot_q    (en_slot[e*HW_SLOT_W+:HW_SLOT_W]),
