@@ -164,6 +164,42 @@ module hw_inf_fetch_sva (
 
 endmodule
 
+module hw_inf_copy_sva (
+    input logic clk,
+    input logic rst_n,
+    input logic cp_emit,
+    input logic [3:0] cp_emit_count,
+    input logic [63:0] cp_place
+);
+
+  // the ring takes exactly the emitted bytes, at most eight
+  a_ring_count :
+  assert property (@(posedge clk) disable iff (!rst_n) cp_emit_count <= 4'd8);
+  a_ring_place :
+  assert property (@(posedge clk) disable iff (!rst_n) $countones(cp_place) == cp_emit_count);
+  a_ring_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) !cp_emit |-> cp_place == '0);
+
+endmodule
+
+module hw_inf_line_sva (
+    input logic clk,
+    input logic rst_n,
+    input logic ln_take,
+    input logic [3:0] in_count,
+    input logic [127:0] ln_place
+);
+
+  // the bytes placed in the line never outnumber the bytes offered
+  a_line_place :
+  assert property (@(posedge clk) disable iff (!rst_n) $countones(ln_place) <= in_count);
+  a_line_offer :
+  assert property (@(posedge clk) disable iff (!rst_n) ln_take |-> in_count <= 4'd8);
+
+endmodule
+
 bind hw_inf hw_inf_sva u_sva (.*);
 bind hw_inf_engine hw_inf_engine_sva u_sva (.*);
 bind hw_inf_fetch hw_inf_fetch_sva u_sva (.*);
+bind hw_inf_copy hw_inf_copy_sva u_sva (.*);
+bind hw_inf_line hw_inf_line_sva u_sva (.*);

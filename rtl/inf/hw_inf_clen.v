@@ -39,13 +39,12 @@ module hw_inf_clen (
     end
   end
 
-  // counts, then the completeness chain and first codes
-  reg [4:0] ck_count_q[1:MAX_LEN];
+  // counts, kept as the lengths are written, then the completeness chain and first codes
+  reg [4:0] cl_count_q[1:MAX_LEN];
   reg ck_stage_q;
   reg ck_done_q;
   reg ck_bad_q;
   reg [6:0] cl_next_q[1:MAX_LEN];
-  reg [4:0] ck_count[1:MAX_LEN];
   reg signed [8:0] ck_left;
   reg ck_over;
   reg ck_any;
@@ -53,14 +52,18 @@ module hw_inf_clen (
   reg [6:0] ck_first[1:MAX_LEN];
   integer l;
 
-  always @(*) begin
-    for (l = 1; l <= MAX_LEN; l = l + 1) begin
-      ck_count[l] = 5'd0;
-      for (i = 0; i < SYMS; i = i + 1) begin
-        if (cl_len_q[i] == l[2:0]) begin
-          ck_count[l] = ck_count[l] + 5'd1;
-        end
+  // every index is written once after a clear
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (l = 1; l <= MAX_LEN; l = l + 1) begin
+        cl_count_q[l] <= 5'd0;
       end
+    end else if (cl_clear) begin
+      for (l = 1; l <= MAX_LEN; l = l + 1) begin
+        cl_count_q[l] <= 5'd0;
+      end
+    end else if (cl_wr_valid && (cl_wr_len != 3'd0)) begin
+      cl_count_q[cl_wr_len] <= cl_count_q[cl_wr_len] + 5'd1;
     end
   end
 
@@ -70,15 +73,15 @@ module hw_inf_clen (
     ck_any  = 1'b0;
     ck_code = 8'd0;
     for (l = 1; l <= MAX_LEN; l = l + 1) begin
-      ck_left = (ck_left <<< 1) - $signed({4'd0, ck_count_q[l]});
+      ck_left = (ck_left <<< 1) - $signed({4'd0, cl_count_q[l]});
       if (ck_left < 9'sd0) begin
         ck_over = 1'b1;
       end
-      if (ck_count_q[l] != 5'd0) begin
+      if (cl_count_q[l] != 5'd0) begin
         ck_any = 1'b1;
       end
       ck_first[l] = ck_code[6:0];
-      ck_code = (ck_code + {3'd0, ck_count_q[l]}) << 1;
+      ck_code = (ck_code + {3'd0, cl_count_q[l]}) << 1;
     end
   end
 
@@ -87,15 +90,9 @@ module hw_inf_clen (
       ck_stage_q <= 1'b0;
       ck_done_q  <= 1'b0;
       ck_bad_q   <= 1'b0;
-      for (l = 1; l <= MAX_LEN; l = l + 1) begin
-        ck_count_q[l] <= 5'd0;
-      end
     end else if (cl_check_start) begin
       ck_stage_q <= 1'b1;
       ck_done_q  <= 1'b0;
-      for (l = 1; l <= MAX_LEN; l = l + 1) begin
-        ck_count_q[l] <= ck_count[l];
-      end
     end else if (ck_stage_q) begin
       ck_stage_q <= 1'b0;
       ck_done_q  <= 1'b1;

@@ -157,6 +157,11 @@ module hw_inf_code #(
     end
   end
 
+  // code length runs, as two decoded masks
+  wire [SYMS-1:0] cd_wr_from = {SYMS{1'b1}} << cd_wr_lo;
+  wire [SYMS-1:0] cd_wr_below = ~({SYMS{1'b1}} << cd_wr_hi);
+  wire [SYMS-1:0] cd_wr_run = cd_wr_from & cd_wr_below;
+
   // lengths are only read for symbols below cd_syms, all written after a clear
   always @(posedge clk) begin
     for (i = 0; i < SYMS; i = i + 1) begin
@@ -164,8 +169,7 @@ module hw_inf_code #(
         cd_len_q[i] <= 4'd0;
       end else if (cd_fixed) begin
         cd_len_q[i] <= fixed_len(i[8:0]);
-      end else if (cd_wr_valid && ({1'b0, i[SYM_W-1:0]} >= cd_wr_lo) &&
-                   ({1'b0, i[SYM_W-1:0]} < cd_wr_hi)) begin
+      end else if (cd_wr_valid && cd_wr_run[i]) begin
         cd_len_q[i] <= cd_wr_len;
       end
     end

@@ -17,7 +17,7 @@ module hw_inf_copy (
   localparam [1:0] CMD_END = 2'd2;
 
   localparam RECENT = 64;
-  localparam RECENT_W = RECENT * 8;
+  localparam RECENT_W = 6;
   localparam LINE_W = 128;
   localparam LINES = 2048;
   localparam LINE_ADDR_W = 11;
@@ -33,11 +33,12 @@ module hw_inf_copy (
   wire [31:0] cmd_bytes = cmd_data[31:0];
 
   reg [POS_W-1:0] cp_pos_q;
-  reg [RECENT_W-1:0] cp_recent_q;
+  reg [8*RECENT-1:0] cp_recent_q;
   reg cp_busy_q;
   reg cp_far_q;
   reg [8:0] cp_left_q;
-  reg [5:0] cp_back_q[0:7];
+  reg [RECENT_W-1:0] cp_dist_q;
+  reg [2:0] cp_lane_q[0:7];
   reg [POS_W-1:0] cp_src_q;
   reg [LINE_W-1:0] cp_window_q[0:WINDOW_LINES-1];
   reg [1:0] cp_window_count_q;
@@ -48,8 +49,8 @@ module hw_inf_copy (
   reg [LINE_W-1:0] cp_wb_data_q;
   wire [LINE_W-1:0] cp_ram_rdata;
 
-  // byte offsets of a short match, repeating with period distance below 8
-  function [5:0] short_back;
+  // lane offsets into the source bytes, repeating with period distance below 8
+  function [2:0] lane_offset;
     input [6:0] distance;
     input [2:0] lane;
     reg [6:0] offset;
@@ -61,7 +62,7 @@ module hw_inf_copy (
           offset = offset - distance;
         end
       end
-      short_back = distance[5:0] - offset[5:0] - 6'd1;
+      lane_offset = offset[2:0];
     end
   endfunction
 
@@ -87,11 +88,18 @@ module hw_inf_copy (
 
   assign cmd_ready = cp_lit_emit || cp_setup || (cp_head_end && ln_room);
 
+  // source bytes, from the ring or the line window
+  wire [RECENT_W-1:0] cp_near_start = cp_pos_q[RECENT_W-1:0] - cp_dist_q;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [16*RECENT-1:0] cp_ring_wide = {cp_recent_q, cp_recent_q} >> {cp_near_start, 3'd0};
+  wire [8*WINDOW_LINES*16-1:0] cp_far_wide = {cp_window_q[2], cp_window_q[1], cp_window_q[0]} >>
+      {cp_src_q[3:0], 3'd0};
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [63:0] cp_near_bytes = cp_ring_wide[63:0];
+  wire [63:0] cp_far_bytes = cp_far_wide[63:0];
   reg [63:0] cp_bytes;
-  reg [8*WINDOW_LINES*16-1:0] cp_pair;
 
   always @(*) begin
-    cp_pair  = {cp_window_q[2], cp_window_q[1], cp_window_q[0]};
     cp_bytes = 64'd0;
     for (i = 0; i < 8; i = i + 1) begin
       if (cp_lit_emit) begin
@@ -99,9 +107,9 @@ module hw_inf_copy (
           cp_bytes[i*8+:8] = cmd_bytes[i*8+:8];
         end
       end else if (cp_far_q) begin
-        cp_bytes[i*8+:8] = cp_pair[({1'b0, cp_src_q[3:0]}+i[4:0])*8+:8];
+        cp_bytes[i*8+:8] = cp_far_bytes[i*8+:8];
       end else begin
-        cp_bytes[i*8+:8] = cp_recent_q[cp_back_q[i]*8+:8];
+        cp_bytes[i*8+:8] = cp_near_bytes[cp_lane_q[i]*8+:8];
       end
     end
   end
@@ -111,29 +119,31 @@ module hw_inf_copy (
   assign cp_out_count = cp_emit_count;
   assign cp_out_last  = cp_head_end;
 
-  // recent bytes, newest at byte 0
-  reg [RECENT_W-1:0] cp_recent_next;
-  reg [RECENT_W-1:0] cp_new_bytes;
+  // recent bytes, a ring by output position
+  wire [7:0] cp_count_mask = ~(8'hff << cp_emit_count);
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [127:0] cp_rotate_wide = {cp_bytes, cp_bytes} << {cp_pos_q[2:0], 3'd0};
+  wire [2*RECENT-1:0] cp_place_wide = {{(2 * RECENT - 8) {1'b0}}, cp_count_mask} <<
+      cp_pos_q[RECENT_W-1:0];
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [63:0] cp_rotated = cp_rotate_wide[127:64];
+  wire [RECENT-1:0] cp_place = cp_place_wide[RECENT-1:0] | cp_place_wide[2*RECENT-1:RECENT];
+  reg [8*RECENT-1:0] cp_recent_next;
 
   always @(*) begin
-    cp_new_bytes = {RECENT_W{1'b0}};
-    for (k = 0; k < 8; k = k + 1) begin
-      if (k[3:0] < cp_emit_count) begin
-        cp_new_bytes[k*8+:8] = cp_bytes[(cp_emit_count-1-k[3:0])*8+:8];
-      end
+    for (k = 0; k < RECENT; k = k + 1) begin
+      cp_recent_next[k*8+:8] = cp_place[k] ? cp_rotated[(k%8)*8+:8] : cp_recent_q[k*8+:8];
     end
-    cp_recent_next = (cp_recent_q << {cp_emit_count, 3'd0}) | cp_new_bytes;
   end
 
   // completed history line
   wire [4:0] cp_pos_reach = {1'b0, cp_pos_q[3:0]} + {1'b0, cp_emit_count};
   wire cp_line_done = cp_emit && (cp_pos_reach >= 5'd16);
-  wire [2:0] cp_spill = cp_pos_reach[2:0];
   reg [LINE_W-1:0] cp_line;
 
   always @(*) begin
     for (k = 0; k < 16; k = k + 1) begin
-      cp_line[k*8+:8] = cp_recent_next[({2'd0, cp_spill}+5'd15-k[4:0])*8+:8];
+      cp_line[k*8+:8] = cp_recent_next[{cp_pos_q[5:4], k[3:0], 3'd0}+:8];
     end
   end
 
@@ -148,8 +158,9 @@ module hw_inf_copy (
       cp_read_line_q <= {LINE_ADDR_W{1'b0}};
       cp_read_pend_q <= 1'b0;
       cp_wb_valid_q <= 1'b0;
+      cp_dist_q <= {RECENT_W{1'b0}};
       for (i = 0; i < 8; i = i + 1) begin
-        cp_back_q[i] <= 6'd0;
+        cp_lane_q[i] <= 3'd0;
       end
     end else if (cp_flush) begin
       cp_pos_q <= {POS_W{1'b0}};
@@ -171,9 +182,9 @@ module hw_inf_copy (
         cp_src_q <= cp_setup_src;
         cp_read_line_q <= cp_setup_src[POS_W-1:4];
         cp_window_count_q <= 2'd0;
+        cp_dist_q <= cmd_dist[RECENT_W-1:0];
         for (i = 0; i < 8; i = i + 1) begin
-          cp_back_q[i] <= (cmd_dist < 16'd8) ? short_back(cmd_dist[6:0], i[2:0]) :
-              cmd_dist[5:0] - i[5:0] - 6'd1;
+          cp_lane_q[i] <= (cmd_dist < 16'd8) ? lane_offset(cmd_dist[6:0], i[2:0]) : i[2:0];
         end
       end else if (cp_busy_q) begin
         if (cp_match_emit) begin

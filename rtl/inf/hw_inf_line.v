@@ -57,16 +57,18 @@ module hw_inf_line (
   reg [HW_LINE_W-1:0] ln_inserted;
   reg [HW_LINE_W-1:0] ln_fresh;
   reg [HW_LINE_BYTES_W-1:0] ln_offset;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [127:0] ln_rotate_wide = {in_data, in_data} << {ln_fill_q[2:0], 3'd0};
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [63:0] ln_rotated = ln_rotate_wide[127:64];
+  wire [7:0] ln_count_mask = ~(8'hff << in_count);
+  wire [HW_LINE_BYTES-1:0] ln_place = {{(HW_LINE_BYTES - 8) {1'b0}}, ln_count_mask} << ln_fill_q;
 
   always @(*) begin
-    ln_inserted = ln_line_q;
-    ln_fresh = {HW_LINE_W{1'b0}};
     for (j = 0; j < HW_LINE_BYTES; j = j + 1) begin
-      ln_offset = j[HW_LINE_BYTES_W-1:0] - ln_fill_q;
-      if ((j[HW_LINE_BYTES_W-1:0] >= ln_fill_q) && (ln_offset < {4'd0, in_count})) begin
-        ln_inserted[j*8+:8] = in_data[ln_offset[2:0]*8+:8];
-      end
+      ln_inserted[j*8+:8] = ln_place[j] ? ln_rotated[(j%8)*8+:8] : ln_line_q[j*8+:8];
     end
+    ln_fresh = {HW_LINE_W{1'b0}};
     for (j = 0; j < 8; j = j + 1) begin
       ln_offset = ln_full ? j[HW_LINE_BYTES_W-1:0] : j[HW_LINE_BYTES_W-1:0] + ln_head_room;
       if (ln_offset < {4'd0, in_count}) begin
