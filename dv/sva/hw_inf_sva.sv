@@ -198,8 +198,44 @@ module hw_inf_line_sva (
 
 endmodule
 
+module hw_inf_tables_sva (
+    input logic clk,
+    input logic rst_n,
+    input logic cw_valid_q,
+    input logic [9:0] cw_end
+);
+
+  // a code length run ends within the 286 literal/length and 30 distance lengths
+  a_cw_run :
+  assert property (@(posedge clk) disable iff (!rst_n) cw_valid_q |-> cw_end <= 10'd316);
+
+endmodule
+
+module hw_inf_symbol_sva (
+    input logic clk,
+    input logic rst_n,
+    input logic sy_take,
+    input logic sy_flush,
+    input logic s1_valid_q,
+    input logic s2_valid_q,
+    input logic sy_push,
+    input logic sy_err
+);
+
+  // one symbol per stage, in order, and no command from a failing symbol
+  a_stage_one :
+  assert property (@(posedge clk) disable iff (!rst_n) s1_valid_q |-> $past(sy_take && !sy_flush));
+  a_stage_two :
+  assert property (@(posedge clk) disable iff (!rst_n) s2_valid_q |-> $past(s1_valid_q && !sy_flush));
+  a_push_clean :
+  assert property (@(posedge clk) disable iff (!rst_n) sy_push |-> !sy_err);
+
+endmodule
+
 bind hw_inf hw_inf_sva u_sva (.*);
 bind hw_inf_engine hw_inf_engine_sva u_sva (.*);
 bind hw_inf_fetch hw_inf_fetch_sva u_sva (.*);
 bind hw_inf_copy hw_inf_copy_sva u_sva (.*);
 bind hw_inf_line hw_inf_line_sva u_sva (.*);
+bind hw_inf_tables hw_inf_tables_sva u_sva (.*);
+bind hw_inf_symbol hw_inf_symbol_sva u_sva (.*);

@@ -94,10 +94,10 @@ Cycle counts come from simulation with the memory model at 150 cycles of read la
 | predicate, every row selected, 32 / 64-bit | reported | 0.970 / 0.984 | `make rate` |
 | short repeats, 8, 16, 32-bit output | >= 1 run/cycle | 1.000 | `make rate` |
 | short repeats, 64-bit output | port limit 0.955 | 0.955 | `make rate` |
-| inflate, eight engines, 16 KiB chunks, zlib level 6 | >= 6 bytes/cycle | 8.86 (ratio 1.7) | `make -C dv/unit/inf rate` |
+| inflate, eight engines, 16 KiB chunks, zlib level 6 | >= 6 bytes/cycle | 8.85 (ratio 1.7) | `make -C dv/unit/inf rate` |
 | failed job's record after detection | <= 4,000 cycles | 182 | `make rate` |
 | abort-all to idle | <= 4,000 cycles | 588 | `make rate` |
-| one inflate engine at 3.0 ns, slow corner | slack >= 0 | met, worst path +681 ps | `make -C syn unit TOP=hw_inf_engine` |
+| one inflate engine at 3.0 ns, slow corner | slack >= 0 | met, worst path +876 ps | `make -C syn unit TOP=hw_inf_engine` |
 | full design at 3.0 ns, slow corner, logic paths | slack >= 0 | met, worst +780 ps (reset-wiring miss fixed, not re-run) | `make synth` |
 
 ## Synthesis
@@ -141,8 +141,7 @@ staging output line FIFO and the read streamer's gather register.
   three builds run their own subset: the register, capability and descriptor-check tests,
   a random profile and reset in mid-traffic, plus the filter-mode rejection (without the
   filter) and the chunk-header and zlib tests (without inflate).
-- `rtl/inf/hw_inf_decode.v` (about 880 lines) and `rtl/job/hw_job_rd.v` (about 620 lines)
-  are past the 600-line split guideline.
+- `rtl/job/hw_job_rd.v` (about 620 lines) is past the 600-line split guideline.
 - In zlib jobs the chunk walker reads at most 32 beats past the next known header, so a
   stored chunk inside a zlib stream waits one read latency at its start. Codec none is not
   affected. Each chunk header costs about 6 cycles.
