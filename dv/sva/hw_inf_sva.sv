@@ -19,7 +19,12 @@ module hw_inf_sva (
     input logic [7:0] en_idle,
     input logic [8*2-1:0] en_slot,
     input logic [7:0] en_err_valid,
-    input logic [7:0] err_grant
+    input logic [7:0] err_grant,
+    input logic [7:0] en_start,
+    input logic tk_out_valid,
+    input logic [2:0] tk_out_engine,
+    input logic [7:0] tk_held_q,
+    input logic [1:0] tk_held_slot_q[0:7]
 );
 
   localparam int ENGINES = 8;
@@ -27,6 +32,16 @@ module hw_inf_sva (
   // tickets go to idle engines only
   a_tk_idle :
   assert property (@(posedge clk) disable iff (!rst_n) tk_valid && tk_ready |-> inf_idle[tk_engine]);
+
+  // a ticket waits in the slice for an idle engine that no other ticket holds
+  a_tk_once :
+  assert property (@(posedge clk) disable iff (!rst_n) tk_valid && tk_ready |-> !tk_held_q[tk_engine]);
+  a_tk_out_held :
+  assert property (@(posedge clk) disable iff (!rst_n) tk_out_valid |-> tk_held_q[tk_out_engine]);
+  a_start_one :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(en_start));
+  a_start_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) (en_start & ~en_idle) == '0);
 
   // one error report per cycle, granted to a waiting engine
   a_err_grant :
@@ -36,10 +51,15 @@ module hw_inf_sva (
 
   generate
     for (genvar e = 0; e < ENGINES; e++) begin : g_engine
-      // busy covers every engine that holds a slot
+      // busy covers every engine and every held ticket that holds a slot
       a_busy :
       assert property (@(posedge clk) disable iff (!rst_n)
           !en_idle[e] |-> inf_busy[en_slot[e*2+:2]]);
+      a_busy_held :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          tk_held_q[e] |-> inf_busy[tk_held_slot_q[e]] && !inf_idle[e]);
+      a_held_idle :
+      assert property (@(posedge clk) disable iff (!rst_n) tk_held_q[e] |-> en_idle[e]);
       a_idle_quiet :
       assert property (@(posedge clk) disable iff (!rst_n)
           en_idle[e] |-> !rd_req_valid[e] && !pl_valid[e] && !en_err_valid[e]);
@@ -144,6 +164,78 @@ module hw_inf_fetch_sva (
 
 endmodule
 
+module hw_inf_copy_sva (
+    input logic clk,
+    input logic rst_n,
+    input logic cp_emit,
+    input logic [3:0] cp_emit_count,
+    input logic [63:0] cp_place
+);
+
+  // the ring takes exactly the emitted bytes, at most eight
+  a_ring_count :
+  assert property (@(posedge clk) disable iff (!rst_n) cp_emit_count <= 4'd8);
+  a_ring_place :
+  assert property (@(posedge clk) disable iff (!rst_n) $countones(cp_place) == cp_emit_count);
+  a_ring_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) !cp_emit |-> cp_place == '0);
+
+endmodule
+
+module hw_inf_line_sva (
+    input logic clk,
+    input logic rst_n,
+    input logic ln_take,
+    input logic [3:0] in_count,
+    input logic [127:0] ln_place
+);
+
+  // the bytes placed in the line never outnumber the bytes offered
+  a_line_place :
+  assert property (@(posedge clk) disable iff (!rst_n) $countones(ln_place) <= in_count);
+  a_line_offer :
+  assert property (@(posedge clk) disable iff (!rst_n) ln_take |-> in_count <= 4'd8);
+
+endmodule
+
+module hw_inf_tables_sva (
+    input logic clk,
+    input logic rst_n,
+    input logic cw_valid_q,
+    input logic [9:0] cw_end
+);
+
+  // a code length run ends within the 286 literal/length and 30 distance lengths
+  a_cw_run :
+  assert property (@(posedge clk) disable iff (!rst_n) cw_valid_q |-> cw_end <= 10'd316);
+
+endmodule
+
+module hw_inf_symbol_sva (
+    input logic clk,
+    input logic rst_n,
+    input logic sy_take,
+    input logic sy_flush,
+    input logic s1_valid_q,
+    input logic s2_valid_q,
+    input logic sy_push,
+    input logic sy_err
+);
+
+  // one symbol per stage, in order, and no command from a failing symbol
+  a_stage_one :
+  assert property (@(posedge clk) disable iff (!rst_n) s1_valid_q |-> $past(sy_take && !sy_flush));
+  a_stage_two :
+  assert property (@(posedge clk) disable iff (!rst_n) s2_valid_q |-> $past(s1_valid_q && !sy_flush));
+  a_push_clean :
+  assert property (@(posedge clk) disable iff (!rst_n) sy_push |-> !sy_err);
+
+endmodule
+
 bind hw_inf hw_inf_sva u_sva (.*);
 bind hw_inf_engine hw_inf_engine_sva u_sva (.*);
 bind hw_inf_fetch hw_inf_fetch_sva u_sva (.*);
+bind hw_inf_copy hw_inf_copy_sva u_sva (.*);
+bind hw_inf_line hw_inf_line_sva u_sva (.*);
+bind hw_inf_tables hw_inf_tables_sva u_sva (.*);
+bind hw_inf_symbol hw_inf_symbol_sva u_sva (.*);
