@@ -79,699 +79,80 @@ module hw_job_rd (
   input wire m_axi_rvalid;
   output wire m_axi_rready;
 
-
   localparam LAND_SLOTS = 16;
   localparam LAND_W = 4;
   localparam LAND_BEATS_W = 5;
-  localparam LINE_W = 2 * HW_DATA_W;
-  localparam LINES = 128;
-  localparam LINE_ADDR_W = 7;
-  localparam CLASS_W = 5;
-  localparam STREAM_MAX = 12;
-  localparam ENGINE_RESERVE = 2;
-  localparam CLIENT_FIFO_DEPTH = 16;
-  localparam CLIENT_FIFO_W = 4;
-  localparam AR_FIFO_W = HW_ID_W + HW_ALIGN_ADDR_W + 4;
-  localparam OUTQ_DEPTH = HW_RD_SKID;
-  localparam OUTQ_DEPTH_W = 3;
-  localparam OUTQ_W = HW_DATA_W + HW_CLIENT_W + HW_SLOT_W + 1;
-  localparam PIPE_CNT_W = 4;
-  localparam AXI_SIZE_BEAT = 3'd6;
-  localparam AXI_BURST_INCR = 2'b01;
-  localparam AXI_CACHE_MODIFIABLE = 4'b0011;
-  localparam AXI_RESP_OKAY = 2'b00;
 
-  integer i;
-  integer c;
-  genvar g;
+  wire rd_alloc;
+  wire [HW_CLIENTS-1:0] rd_alloc_grant;
+  wire [LAND_SLOTS-1:0] rd_alloc_set;
+  wire [LAND_W-1:0] rd_alloc_land;
+  wire [HW_CLIENT_W-1:0] rd_alloc_client;
+  wire [HW_SLOT_W-1:0] rd_alloc_job;
+  wire [LAND_BEATS_W-1:0] rd_alloc_beats;
+  wire [LAND_SLOTS-1:0] rd_lnd_alloc;
+  wire rd_release;
+  wire [HW_CLIENT_W-1:0] rd_release_client;
 
-  // channel ready, high once out of reset
-  reg rd_rready_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rd_rready_q <= 1'b0;
-    end else begin
-      rd_rready_q <= 1'b1;
-    end
-  end
-
-  assign m_axi_rready = rd_rready_q;
-
-  // landing slot state
-  reg [LAND_SLOTS-1:0] rd_lnd_alloc_q;
-  reg [LAND_SLOTS-1:0] rd_lnd_dead_q;
-  reg [LAND_SLOTS-1:0] rd_lnd_done_q;
-  reg [LAND_SLOTS-1:0] rd_lnd_deq_q;
-  reg [HW_SLOT_W-1:0] rd_lnd_job_q[0:LAND_SLOTS-1];
-  reg [LAND_BEATS_W-1:0] rd_lnd_beats_q[0:LAND_SLOTS-1];
-  reg [LAND_BEATS_W-1:0] rd_lnd_arrived_q[0:LAND_SLOTS-1];
-  reg [HW_CLIENT_W-1:0] rd_lnd_client_q[0:LAND_SLOTS-1];
-
-  // landing slots held per class
-  reg [CLASS_W-1:0] rd_stream_held_q;
-  reg [CLASS_W-1:0] rd_engine_held_q;
-  reg [CLASS_W-1:0] rd_bitmap_held_q;
-  wire [CLASS_W-1:0] rd_held_total;
-  wire [CLASS_W-1:0] rd_engine_reserve;
-  wire [CLASS_W-1:0] rd_bitmap_reserve;
-  wire rd_stream_ok;
-  wire rd_engine_ok;
-  wire rd_bitmap_ok;
-
-  assign rd_held_total = rd_stream_held_q + rd_engine_held_q + rd_bitmap_held_q;
-  assign rd_engine_reserve = (rd_engine_held_q < ENGINE_RESERVE) ?
-      ENGINE_RESERVE[CLASS_W-1:0] - rd_engine_held_q : {CLASS_W{1'b0}};
-  assign rd_bitmap_reserve = {{(CLASS_W - 1) {1'b0}}, (rd_bitmap_held_q == {CLASS_W{1'b0}})};
-  assign rd_stream_ok = (rd_stream_held_q < STREAM_MAX) &&
-      (rd_held_total + rd_engine_reserve + rd_bitmap_reserve < LAND_SLOTS);
-  assign rd_engine_ok = (rd_held_total + rd_bitmap_reserve < LAND_SLOTS);
-  assign rd_bitmap_ok = (rd_held_total + rd_engine_reserve < LAND_SLOTS);
-
-  // request arbitration
-  wire [HW_CLIENTS-1:0] rd_req_killed;
-  wire [HW_CLIENTS-1:0] rd_req_class_ok;
-  wire [HW_CLIENTS-1:0] rd_req_elig;
-  wire [HW_CLIENTS-1:0] rd_req_grant;
-  wire rd_ar_fifo_ready;
-
-  generate
-    for (g = 0; g < HW_CLIENTS; g = g + 1) begin : g_req
-      wire [HW_SLOT_W-1:0] req_slot = rd_req_slot[g*HW_SLOT_W+:HW_SLOT_W];
-      assign rd_req_killed[g] = job_kill[req_slot];
-      if (g == HW_CLIENT_STREAM) begin : g_stream
-        assign rd_req_class_ok[g] = rd_stream_ok;
-      end else if (g == HW_CLIENT_BITMAP) begin : g_bitmap
-        assign rd_req_class_ok[g] = rd_bitmap_ok && rd_bmi_open[req_slot];
-      end else begin : g_engine
-        assign rd_req_class_ok[g] = rd_engine_ok;
-      end
-      assign rd_req_elig[g] = rd_req_valid[g] &&
-          (rd_req_killed[g] || (rd_req_class_ok[g] && rd_ar_fifo_ready));
-    end
-  endgenerate
-
-  hw_job_rr #(
-      .WIDTH(HW_CLIENTS)
-  ) u_req_rr (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .rr_request(rd_req_elig),
-      .rr_advance(1'b1),
-      .rr_grant  (rd_req_grant)
+  hw_job_rd_req u_req (
+      .clk(clk),
+      .rst_n(rst_n),
+      .rd_req_valid(rd_req_valid),
+      .rd_req_ready(rd_req_ready),
+      .rd_req_addr(rd_req_addr),
+      .rd_req_beats(rd_req_beats),
+      .rd_req_slot(rd_req_slot),
+      .rd_bmi_open(rd_bmi_open),
+      .job_kill(job_kill),
+      .rd_lnd_alloc(rd_lnd_alloc),
+      .rd_release(rd_release),
+      .rd_release_client(rd_release_client),
+      .rd_alloc(rd_alloc),
+      .rd_alloc_grant(rd_alloc_grant),
+      .rd_alloc_set(rd_alloc_set),
+      .rd_alloc_land(rd_alloc_land),
+      .rd_alloc_client(rd_alloc_client),
+      .rd_alloc_job(rd_alloc_job),
+      .rd_alloc_beats(rd_alloc_beats),
+      .m_axi_arid(m_axi_arid),
+      .m_axi_araddr(m_axi_araddr),
+      .m_axi_arlen(m_axi_arlen),
+      .m_axi_arsize(m_axi_arsize),
+      .m_axi_arburst(m_axi_arburst),
+      .m_axi_arcache(m_axi_arcache),
+      .m_axi_arprot(m_axi_arprot),
+      .m_axi_arvalid(m_axi_arvalid),
+      .m_axi_arready(m_axi_arready)
   );
 
-  assign rd_req_ready = rd_req_grant;
-
-  reg [HW_CLIENT_W-1:0] rd_req_client;
-  reg [HW_ADDR_W-1:0] rd_req_addr_sel;
-  reg [HW_RD_BEATS_W-1:0] rd_req_beats_sel;
-  reg [HW_SLOT_W-1:0] rd_req_slot_sel;
-  reg rd_req_killed_sel;
-
-  always @(*) begin
-    rd_req_client = {HW_CLIENT_W{1'b0}};
-    rd_req_addr_sel = {HW_ADDR_W{1'b0}};
-    rd_req_beats_sel = {HW_RD_BEATS_W{1'b0}};
-    rd_req_slot_sel = {HW_SLOT_W{1'b0}};
-    rd_req_killed_sel = 1'b0;
-    for (c = 0; c < HW_CLIENTS; c = c + 1) begin
-      if (rd_req_grant[c]) begin
-        rd_req_client = rd_req_client | c[HW_CLIENT_W-1:0];
-        rd_req_addr_sel = rd_req_addr_sel | rd_req_addr[c*HW_ADDR_W+:HW_ADDR_W];
-        rd_req_beats_sel = rd_req_beats_sel | rd_req_beats[c*HW_RD_BEATS_W+:HW_RD_BEATS_W];
-        rd_req_slot_sel = rd_req_slot_sel | rd_req_slot[c*HW_SLOT_W+:HW_SLOT_W];
-        rd_req_killed_sel = rd_req_killed_sel | rd_req_killed[c];
-      end
-    end
-  end
-
-  // requests of a killed slot are taken and dropped
-  wire rd_alloc = (|rd_req_grant) && !rd_req_killed_sel;
-
-  // first free landing slot
-  wire [LAND_SLOTS-1:0] rd_lnd_free = ~rd_lnd_alloc_q;
-  wire [LAND_SLOTS-1:0] rd_lnd_first = rd_lnd_free & (~rd_lnd_free + 1'b1);
-  reg [LAND_W-1:0] rd_alloc_land;
-
-  always @(*) begin
-    rd_alloc_land = {LAND_W{1'b0}};
-    for (i = 0; i < LAND_SLOTS; i = i + 1) begin
-      if (rd_lnd_first[i]) begin
-        rd_alloc_land = rd_alloc_land | i[LAND_W-1:0];
-      end
-    end
-  end
-
-  // read address queue
-  wire rd_ar_valid;
-  wire [AR_FIFO_W-1:0] rd_ar_data;
-  wire [AR_FIFO_W-1:0] rd_ar_entry;
-  // queue levels and input readies are watched by the bound checker
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [1:0] rd_ar_count;
-  wire [HW_CLIENTS-1:0] rd_arr_in_ready;
-  wire [HW_CLIENTS-1:0] rd_del_in_ready;
-  wire rd_outq_in_ready;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [3:0] rd_req_len = rd_req_beats_sel[3:0] - 4'd1;
-
-  assign rd_ar_entry = {rd_req_client, rd_req_addr_sel[HW_ADDR_W-1:HW_BEAT_W], rd_req_len};
-
-  hw_fifo #(
-      .WIDTH  (AR_FIFO_W),
-      .DEPTH  (2),
-      .DEPTH_W(1)
-  ) u_ar_fifo (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .fifo_flush(1'b0),
-      .in_valid  (rd_alloc),
-      .in_ready  (rd_ar_fifo_ready),
-      .in_data   (rd_ar_entry),
-      .out_valid (rd_ar_valid),
-      .out_ready (m_axi_arready),
-      .out_data  (rd_ar_data),
-      .fifo_count(rd_ar_count)
+  hw_job_rd_land u_land (
+      .clk(clk),
+      .rst_n(rst_n),
+      .rd_alloc(rd_alloc),
+      .rd_alloc_grant(rd_alloc_grant),
+      .rd_alloc_set(rd_alloc_set),
+      .rd_alloc_land(rd_alloc_land),
+      .rd_alloc_client(rd_alloc_client),
+      .rd_alloc_job(rd_alloc_job),
+      .rd_alloc_beats(rd_alloc_beats),
+      .rd_lnd_alloc(rd_lnd_alloc),
+      .rd_release(rd_release),
+      .rd_release_client(rd_release_client),
+      .rd_data_valid(rd_data_valid),
+      .rd_data_ready(rd_data_ready),
+      .rd_stream_room(rd_stream_room),
+      .rd_data(rd_data),
+      .rd_data_last(rd_data_last),
+      .job_kill(job_kill),
+      .rd_busy(rd_busy),
+      .rd_err_valid(rd_err_valid),
+      .rd_err_slot(rd_err_slot),
+      .m_axi_rid(m_axi_rid),
+      .m_axi_rdata(m_axi_rdata),
+      .m_axi_rresp(m_axi_rresp),
+      .m_axi_rlast(m_axi_rlast),
+      .m_axi_rvalid(m_axi_rvalid),
+      .m_axi_rready(m_axi_rready)
   );
-
-  assign m_axi_arid = rd_ar_data[AR_FIFO_W-1-:HW_ID_W];
-  assign m_axi_araddr = {rd_ar_data[4+:HW_ALIGN_ADDR_W], {HW_BEAT_W{1'b0}}};
-  assign m_axi_arlen = {4'd0, rd_ar_data[3:0]};
-  assign m_axi_arsize = AXI_SIZE_BEAT;
-  assign m_axi_arburst = AXI_BURST_INCR;
-  assign m_axi_arcache = AXI_CACHE_MODIFIABLE;
-  assign m_axi_arprot = 3'b000;
-  assign m_axi_arvalid = rd_ar_valid;
-
-  // per-client order of landing slots, one list for arrival and one for delivery
-  wire [HW_CLIENTS-1:0] rd_arr_pop;
-  wire [HW_CLIENTS-1:0] rd_arr_valid;
-  wire [HW_CLIENTS*LAND_W-1:0] rd_arr_land;
-  wire [HW_CLIENTS-1:0] rd_del_pop;
-  wire [HW_CLIENTS-1:0] rd_del_valid;
-  wire [HW_CLIENTS*LAND_W-1:0] rd_del_land;
-
-  generate
-    for (g = 0; g < HW_CLIENTS; g = g + 1) begin : g_order
-      wire order_push = rd_alloc && rd_req_grant[g];
-
-      // levels watched by the bound checker
-      /* verilator lint_off UNUSEDSIGNAL */
-      wire [CLIENT_FIFO_W:0] arr_count;
-      wire [CLIENT_FIFO_W:0] del_count;
-      /* verilator lint_on UNUSEDSIGNAL */
-
-      hw_fifo #(
-          .WIDTH  (LAND_W),
-          .DEPTH  (CLIENT_FIFO_DEPTH),
-          .DEPTH_W(CLIENT_FIFO_W)
-      ) u_arr_fifo (
-          .clk       (clk),
-          .rst_n     (rst_n),
-          .fifo_flush(1'b0),
-          .in_valid  (order_push),
-          .in_ready  (rd_arr_in_ready[g]),
-          .in_data   (rd_alloc_land),
-          .out_valid (rd_arr_valid[g]),
-          .out_ready (rd_arr_pop[g]),
-          .out_data  (rd_arr_land[g*LAND_W+:LAND_W]),
-          .fifo_count(arr_count)
-      );
-
-      hw_fifo #(
-          .WIDTH  (LAND_W),
-          .DEPTH  (CLIENT_FIFO_DEPTH),
-          .DEPTH_W(CLIENT_FIFO_W)
-      ) u_del_fifo (
-          .clk       (clk),
-          .rst_n     (rst_n),
-          .fifo_flush(1'b0),
-          .in_valid  (order_push),
-          .in_ready  (rd_del_in_ready[g]),
-          .in_data   (rd_alloc_land),
-          .out_valid (rd_del_valid[g]),
-          .out_ready (rd_del_pop[g]),
-          .out_data  (rd_del_land[g*LAND_W+:LAND_W]),
-          .fifo_count(del_count)
-      );
-    end
-  endgenerate
-
-  // read data input register
-  reg rd_r_valid_q;
-  reg [HW_CLIENT_W-1:0] rd_r_id_q;
-  reg [HW_DATA_W-1:0] rd_r_data_q;
-  reg rd_r_err_q;
-  reg rd_r_last_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rd_r_valid_q <= 1'b0;
-    end else begin
-      rd_r_valid_q <= m_axi_rvalid && rd_rready_q;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (m_axi_rvalid) begin
-      rd_r_id_q   <= m_axi_rid;
-      rd_r_data_q <= m_axi_rdata;
-      rd_r_err_q  <= (m_axi_rresp != AXI_RESP_OKAY);
-      rd_r_last_q <= m_axi_rlast;
-    end
-  end
-
-  // landing: pair beats into lines
-  reg [HW_DATA_W-1:0] rd_gather_q[0:HW_CLIENTS-1];
-  reg [LAND_BEATS_W-1:0] rd_arr_beat_q[0:HW_CLIENTS-1];
-  reg [LAND_W-1:0] rd_r_land;
-  reg [LAND_BEATS_W-1:0] rd_r_beat;
-  reg [HW_DATA_W-1:0] rd_r_gather;
-  reg rd_r_id_ok;
-
-  always @(*) begin
-    rd_r_land   = {LAND_W{1'b0}};
-    rd_r_beat   = {LAND_BEATS_W{1'b0}};
-    rd_r_gather = {HW_DATA_W{1'b0}};
-    rd_r_id_ok  = 1'b0;
-    for (c = 0; c < HW_CLIENTS; c = c + 1) begin
-      if (rd_r_id_q == c[HW_CLIENT_W-1:0]) begin
-        rd_r_land   = rd_arr_land[c*LAND_W+:LAND_W];
-        rd_r_beat   = rd_arr_beat_q[c];
-        rd_r_gather = rd_gather_q[c];
-        rd_r_id_ok  = rd_arr_valid[c];
-      end
-    end
-  end
-
-  wire rd_r_take = rd_r_valid_q && rd_r_id_ok;
-  wire rd_r_line_done = rd_r_beat[0] || rd_r_last_q;
-
-  generate
-    for (g = 0; g < HW_CLIENTS; g = g + 1) begin : g_arrive
-      assign rd_arr_pop[g] = rd_r_take && rd_r_last_q && (rd_r_id_q == g);
-    end
-  endgenerate
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (c = 0; c < HW_CLIENTS; c = c + 1) begin
-        rd_arr_beat_q[c] <= {LAND_BEATS_W{1'b0}};
-      end
-    end else if (rd_r_take) begin
-      for (c = 0; c < HW_CLIENTS; c = c + 1) begin
-        if (rd_r_id_q == c[HW_CLIENT_W-1:0]) begin
-          rd_arr_beat_q[c] <= rd_r_last_q ? {LAND_BEATS_W{1'b0}} : rd_r_beat + 1'b1;
-        end
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    for (c = 0; c < HW_CLIENTS; c = c + 1) begin
-      if (rd_r_take && !rd_r_line_done && (rd_r_id_q == c[HW_CLIENT_W-1:0])) begin
-        rd_gather_q[c] <= rd_r_data_q;
-      end
-    end
-  end
-
-  // line write, one cycle after the last beat of the line
-  reg rd_wr_valid_q;
-  reg [LINE_ADDR_W-1:0] rd_wr_addr_q;
-  reg [LINE_W-1:0] rd_wr_line_q;
-  wire rd_wr_next = rd_r_take && rd_r_line_done;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rd_wr_valid_q <= 1'b0;
-    end else begin
-      rd_wr_valid_q <= rd_wr_next;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (rd_wr_next) begin
-      rd_wr_addr_q <= {rd_r_land, rd_r_beat[3:1]};
-      rd_wr_line_q <= rd_r_beat[0] ? {rd_r_data_q, rd_r_gather} : {rd_r_data_q, rd_r_data_q};
-    end
-  end
-
-  // bus error report
-  reg rd_err_valid_q;
-  reg [HW_SLOT_W-1:0] rd_err_slot_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rd_err_valid_q <= 1'b0;
-      rd_err_slot_q  <= {HW_SLOT_W{1'b0}};
-    end else begin
-      rd_err_valid_q <= rd_r_take && rd_r_err_q && !rd_lnd_dead_q[rd_r_land];
-      rd_err_slot_q  <= rd_lnd_job_q[rd_r_land];
-    end
-  end
-
-  assign rd_err_valid = rd_err_valid_q;
-  assign rd_err_slot  = rd_err_slot_q;
-
-  // delivery select
-  reg [LAND_BEATS_W-1:0] rd_del_beat_q[0:HW_CLIENTS-1];
-  wire [HW_CLIENTS-1:0] rd_del_dead;
-  wire [HW_CLIENTS-1:0] rd_del_elig;
-  wire [HW_CLIENTS-1:0] rd_del_grant;
-  reg rd_s1_valid_q;
-  reg rd_s1_two_q;
-  reg [OUTQ_DEPTH_W:0] rd_inflight_q;
-  wire [OUTQ_DEPTH_W:0] rd_outq_count;
-  wire rd_credit_ok = (rd_outq_count + rd_inflight_q) <= (OUTQ_DEPTH - 2);
-
-  // a read lands in the cycle after select, so skip cycles whose port slot is taken by a
-  // line write or by the second beat of the previous line
-  wire rd_sel_open = !rd_wr_next && !(rd_s1_valid_q && rd_s1_two_q) && rd_credit_ok;
-
-  generate
-    for (g = 0; g < HW_CLIENTS; g = g + 1) begin : g_del
-      wire [LAND_W-1:0] head = rd_del_land[g*LAND_W+:LAND_W];
-      wire room = (g != HW_CLIENT_STREAM) || rd_stream_room;
-      assign rd_del_dead[g] = rd_del_valid[g] && rd_lnd_dead_q[head];
-      assign rd_del_elig[g] = rd_del_valid[g] && !rd_lnd_dead_q[head] &&
-          (rd_lnd_arrived_q[head] > rd_del_beat_q[g]) && rd_data_ready[g] && room && rd_sel_open;
-    end
-  endgenerate
-
-  hw_job_rr #(
-      .WIDTH(HW_CLIENTS)
-  ) u_del_rr (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .rr_request(rd_del_elig),
-      .rr_advance(1'b1),
-      .rr_grant  (rd_del_grant)
-  );
-
-  reg [HW_CLIENT_W-1:0] rd_sel_client;
-  reg [LAND_W-1:0] rd_sel_land;
-  reg [LAND_BEATS_W-1:0] rd_sel_beat;
-
-  always @(*) begin
-    rd_sel_client = {HW_CLIENT_W{1'b0}};
-    rd_sel_land   = {LAND_W{1'b0}};
-    rd_sel_beat   = {LAND_BEATS_W{1'b0}};
-    for (c = 0; c < HW_CLIENTS; c = c + 1) begin
-      if (rd_del_grant[c]) begin
-        rd_sel_client = rd_sel_client | c[HW_CLIENT_W-1:0];
-        rd_sel_land   = rd_sel_land | rd_del_land[c*LAND_W+:LAND_W];
-        rd_sel_beat   = rd_sel_beat | rd_del_beat_q[c];
-      end
-    end
-  end
-
-  wire rd_sel = |rd_del_grant;
-  wire [LAND_BEATS_W-1:0] rd_sel_beats = rd_lnd_beats_q[rd_sel_land];
-  wire [LAND_BEATS_W-1:0] rd_sel_beat_two = rd_sel_beat + 5'd2;
-  wire rd_sel_two = (rd_sel_beat + 1'b1) < rd_sel_beats;
-  wire rd_sel_last = rd_sel_beat_two >= rd_sel_beats;
-  wire [HW_SLOT_W-1:0] rd_sel_job = rd_lnd_job_q[rd_sel_land];
-
-  assign rd_del_pop = (rd_sel_last ? rd_del_grant : {HW_CLIENTS{1'b0}}) | rd_del_dead;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (c = 0; c < HW_CLIENTS; c = c + 1) begin
-        rd_del_beat_q[c] <= {LAND_BEATS_W{1'b0}};
-      end
-    end else begin
-      for (c = 0; c < HW_CLIENTS; c = c + 1) begin
-        if (rd_del_pop[c]) begin
-          rd_del_beat_q[c] <= {LAND_BEATS_W{1'b0}};
-        end else if (rd_del_grant[c]) begin
-          rd_del_beat_q[c] <= rd_sel_beat_two;
-        end
-      end
-    end
-  end
-
-  // landing ram
-  reg [LINE_ADDR_W-1:0] rd_s1_addr_q;
-  reg rd_s1_last_q;
-  reg [HW_CLIENT_W-1:0] rd_s1_client_q;
-  reg [HW_SLOT_W-1:0] rd_s1_job_q;
-  wire [LINE_W-1:0] rd_ram_rdata;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rd_s1_valid_q <= 1'b0;
-      rd_s1_two_q   <= 1'b0;
-    end else begin
-      rd_s1_valid_q <= rd_sel;
-      rd_s1_two_q   <= rd_sel && rd_sel_two;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (rd_sel) begin
-      rd_s1_addr_q   <= {rd_sel_land, rd_sel_beat[3:1]};
-      rd_s1_last_q   <= rd_sel_last;
-      rd_s1_client_q <= rd_sel_client;
-      rd_s1_job_q    <= rd_sel_job;
-    end
-  end
-
-  hw_ram_1p #(
-      .WIDTH (LINE_W),
-      .DEPTH (LINES),
-      .ADDR_W(LINE_ADDR_W)
-  ) u_land_ram (
-      .clk      (clk),
-      .ram_en   (rd_wr_valid_q || rd_s1_valid_q),
-      .ram_we   (rd_wr_valid_q),
-      .ram_addr (rd_wr_valid_q ? rd_wr_addr_q : rd_s1_addr_q),
-      .ram_wdata(rd_wr_line_q),
-      .ram_rdata(rd_ram_rdata)
-  );
-
-  // beat push, low half then high half
-  reg rd_s2_valid_q;
-  reg rd_s2_two_q;
-  reg rd_s2_last_q;
-  reg [HW_CLIENT_W-1:0] rd_s2_client_q;
-  reg [HW_SLOT_W-1:0] rd_s2_job_q;
-  reg rd_s3_valid_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rd_s2_valid_q <= 1'b0;
-      rd_s3_valid_q <= 1'b0;
-    end else begin
-      rd_s2_valid_q <= rd_s1_valid_q;
-      rd_s3_valid_q <= rd_s2_valid_q && rd_s2_two_q;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (rd_s1_valid_q) begin
-      rd_s2_two_q    <= rd_s1_two_q;
-      rd_s2_last_q   <= rd_s1_last_q;
-      rd_s2_client_q <= rd_s1_client_q;
-      rd_s2_job_q    <= rd_s1_job_q;
-    end
-  end
-
-  wire rd_push = rd_s2_valid_q || rd_s3_valid_q;
-  wire [OUTQ_W-1:0] rd_push_entry = rd_s3_valid_q ?
-      {rd_ram_rdata[LINE_W-1:HW_DATA_W], rd_s2_client_q, rd_s2_job_q, rd_s2_last_q} :
-      {rd_ram_rdata[HW_DATA_W-1:0], rd_s2_client_q, rd_s2_job_q, rd_s2_last_q && !rd_s2_two_q};
-
-  // delivery queue
-  wire rd_outq_valid;
-  wire [OUTQ_W-1:0] rd_outq_data;
-  wire [HW_CLIENT_W-1:0] rd_outq_client = rd_outq_data[HW_SLOT_W+1+:HW_CLIENT_W];
-  wire [HW_SLOT_W-1:0] rd_outq_job = rd_outq_data[1+:HW_SLOT_W];
-  wire rd_outq_killed = job_kill[rd_outq_job];
-  reg rd_outq_client_ready;
-  wire rd_outq_pop;
-
-  always @(*) begin
-    rd_outq_client_ready = 1'b0;
-    for (c = 0; c < HW_CLIENTS; c = c + 1) begin
-      if (rd_outq_client == c[HW_CLIENT_W-1:0]) begin
-        rd_outq_client_ready = rd_data_ready[c];
-      end
-    end
-  end
-
-  // a killed beat is withdrawn without a handshake because rd_data carries no slot, and the
-  // client drops the job at the same edge
-  assign rd_outq_pop = rd_outq_valid && (rd_outq_killed || rd_outq_client_ready);
-
-  hw_fifo #(
-      .WIDTH  (OUTQ_W),
-      .DEPTH  (OUTQ_DEPTH),
-      .DEPTH_W(OUTQ_DEPTH_W)
-  ) u_outq (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .fifo_flush(1'b0),
-      .in_valid  (rd_push),
-      .in_ready  (rd_outq_in_ready),
-      .in_data   (rd_push_entry),
-      .out_valid (rd_outq_valid),
-      .out_ready (rd_outq_pop),
-      .out_data  (rd_outq_data),
-      .fifo_count(rd_outq_count)
-  );
-
-  generate
-    for (g = 0; g < HW_CLIENTS; g = g + 1) begin : g_out
-      assign rd_data_valid[g] = rd_outq_valid && !rd_outq_killed && (rd_outq_client == g);
-    end
-  endgenerate
-
-  assign rd_data = rd_outq_data[OUTQ_W-1-:HW_DATA_W];
-  assign rd_data_last = rd_outq_data[0];
-
-  // beats selected but not yet queued
-  wire [OUTQ_DEPTH_W:0] rd_sel_count = rd_sel ? (rd_sel_two ? 2 : 1) : 0;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rd_inflight_q <= {(OUTQ_DEPTH_W + 1) {1'b0}};
-    end else begin
-      rd_inflight_q <= rd_inflight_q + rd_sel_count - {{OUTQ_DEPTH_W{1'b0}}, rd_push};
-    end
-  end
-
-  // beats per slot between select and delivery
-  reg [PIPE_CNT_W-1:0] rd_pipe_count_q[0:HW_SLOTS-1];
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (i = 0; i < HW_SLOTS; i = i + 1) begin
-        rd_pipe_count_q[i] <= {PIPE_CNT_W{1'b0}};
-      end
-    end else begin
-      for (i = 0; i < HW_SLOTS; i = i + 1) begin
-        rd_pipe_count_q[i] <= rd_pipe_count_q[i]
-            + ((rd_sel_job == i[HW_SLOT_W-1:0]) ? rd_sel_count : {(OUTQ_DEPTH_W + 1) {1'b0}})
-            - {{(PIPE_CNT_W - 1) {1'b0}}, (rd_outq_pop && (rd_outq_job == i[HW_SLOT_W-1:0]))};
-      end
-    end
-  end
-
-  // landing slot release, one per cycle
-  wire [ LAND_SLOTS-1:0] rd_lnd_releasable = rd_lnd_alloc_q & rd_lnd_deq_q & rd_lnd_done_q;
-  wire [ LAND_SLOTS-1:0] rd_lnd_release = rd_lnd_releasable & (~rd_lnd_releasable + 1'b1);
-  reg  [HW_CLIENT_W-1:0] rd_release_client;
-  reg  [ LAND_SLOTS-1:0] rd_lnd_deq_set;
-
-  always @(*) begin
-    rd_release_client = {HW_CLIENT_W{1'b0}};
-    for (i = 0; i < LAND_SLOTS; i = i + 1) begin
-      if (rd_lnd_release[i]) begin
-        rd_release_client = rd_release_client | rd_lnd_client_q[i];
-      end
-    end
-    rd_lnd_deq_set = {LAND_SLOTS{1'b0}};
-    for (c = 0; c < HW_CLIENTS; c = c + 1) begin
-      if (rd_del_pop[c]) begin
-        rd_lnd_deq_set = rd_lnd_deq_set | ({{(LAND_SLOTS - 1) {1'b0}}, 1'b1} << rd_del_land[c*LAND_W+:LAND_W]);
-      end
-    end
-  end
-
-  wire rd_release = |rd_lnd_releasable;
-  wire rd_release_stream = rd_release && (rd_release_client == HW_CLIENT_STREAM);
-  wire rd_release_bitmap = rd_release && (rd_release_client == HW_CLIENT_BITMAP);
-  wire rd_release_engine = rd_release && !rd_release_stream && !rd_release_bitmap;
-  wire rd_alloc_stream = rd_alloc && (rd_req_client == HW_CLIENT_STREAM);
-  wire rd_alloc_bitmap = rd_alloc && (rd_req_client == HW_CLIENT_BITMAP);
-  wire rd_alloc_engine = rd_alloc && !rd_alloc_stream && !rd_alloc_bitmap;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rd_stream_held_q <= {CLASS_W{1'b0}};
-      rd_engine_held_q <= {CLASS_W{1'b0}};
-      rd_bitmap_held_q <= {CLASS_W{1'b0}};
-    end else begin
-      rd_stream_held_q <= rd_stream_held_q + {{(CLASS_W - 1) {1'b0}}, rd_alloc_stream}
-          - {{(CLASS_W - 1) {1'b0}}, rd_release_stream};
-      rd_engine_held_q <= rd_engine_held_q + {{(CLASS_W - 1) {1'b0}}, rd_alloc_engine}
-          - {{(CLASS_W - 1) {1'b0}}, rd_release_engine};
-      rd_bitmap_held_q <= rd_bitmap_held_q + {{(CLASS_W - 1) {1'b0}}, rd_alloc_bitmap}
-          - {{(CLASS_W - 1) {1'b0}}, rd_release_bitmap};
-    end
-  end
-
-  // landing slot flags
-  wire [LAND_SLOTS-1:0] rd_lnd_alloc_set = rd_alloc ? rd_lnd_first : {LAND_SLOTS{1'b0}};
-  wire [LAND_SLOTS-1:0] rd_lnd_arrive =
-      (rd_r_take && rd_r_line_done) ? ({{(LAND_SLOTS - 1) {1'b0}}, 1'b1} << rd_r_land) :
-      {LAND_SLOTS{1'b0}};
-  reg [LAND_SLOTS-1:0] rd_lnd_killed;
-
-  always @(*) begin
-    for (i = 0; i < LAND_SLOTS; i = i + 1) begin
-      rd_lnd_killed[i] = job_kill[rd_lnd_job_q[i]];
-    end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rd_lnd_alloc_q <= {LAND_SLOTS{1'b0}};
-      rd_lnd_dead_q  <= {LAND_SLOTS{1'b0}};
-      rd_lnd_done_q  <= {LAND_SLOTS{1'b0}};
-      rd_lnd_deq_q   <= {LAND_SLOTS{1'b0}};
-      for (i = 0; i < LAND_SLOTS; i = i + 1) begin
-        rd_lnd_arrived_q[i] <= {LAND_BEATS_W{1'b0}};
-      end
-    end else begin
-      rd_lnd_alloc_q <= (rd_lnd_alloc_q & ~rd_lnd_release) | rd_lnd_alloc_set;
-      rd_lnd_dead_q <= ((rd_lnd_dead_q | (rd_lnd_alloc_q & rd_lnd_killed)) & ~rd_lnd_alloc_set);
-      rd_lnd_done_q  <= ((rd_lnd_done_q | (rd_r_last_q ? rd_lnd_arrive : {LAND_SLOTS{1'b0}}))
-          & ~rd_lnd_alloc_set);
-      rd_lnd_deq_q <= (rd_lnd_deq_q | rd_lnd_deq_set) & ~rd_lnd_alloc_set;
-      for (i = 0; i < LAND_SLOTS; i = i + 1) begin
-        if (rd_lnd_alloc_set[i]) begin
-          rd_lnd_arrived_q[i] <= {LAND_BEATS_W{1'b0}};
-        end else if (rd_lnd_arrive[i]) begin
-          rd_lnd_arrived_q[i] <= rd_r_beat + 1'b1;
-        end
-      end
-    end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (i = 0; i < LAND_SLOTS; i = i + 1) begin
-        rd_lnd_job_q[i]    <= {HW_SLOT_W{1'b0}};
-        rd_lnd_beats_q[i]  <= {LAND_BEATS_W{1'b0}};
-        rd_lnd_client_q[i] <= {HW_CLIENT_W{1'b0}};
-      end
-    end else begin
-      for (i = 0; i < LAND_SLOTS; i = i + 1) begin
-        if (rd_lnd_alloc_set[i]) begin
-          rd_lnd_job_q[i]    <= rd_req_slot_sel;
-          rd_lnd_beats_q[i]  <= rd_req_beats_sel;
-          rd_lnd_client_q[i] <= rd_req_client;
-        end
-      end
-    end
-  end
-
-  // busy per job slot
-  reg [HW_SLOTS-1:0] rd_busy_land;
-
-  always @(*) begin
-    for (i = 0; i < HW_SLOTS; i = i + 1) begin
-      rd_busy_land[i] = (rd_pipe_count_q[i] != {PIPE_CNT_W{1'b0}});
-      for (c = 0; c < LAND_SLOTS; c = c + 1) begin
-        if (rd_lnd_alloc_q[c] && (rd_lnd_job_q[c] == i[HW_SLOT_W-1:0])) begin
-          rd_busy_land[i] = 1'b1;
-        end
-      end
-    end
-  end
-
-  assign rd_busy = rd_busy_land;
 
 endmodule

@@ -141,8 +141,7 @@ staging output line FIFO and the read streamer's gather register.
   three builds run their own subset: the register, capability and descriptor-check tests,
   a random profile and reset in mid-traffic, plus the filter-mode rejection (without the
   filter) and the chunk-header and zlib tests (without inflate).
-- `rtl/inf/hw_inf_decode.v` (about 880 lines) and `rtl/job/hw_job_rd.v` (about 620 lines)
-  are past the 600-line split guideline.
+- `rtl/inf/hw_inf_decode.v` (about 880 lines) is past the 600-line split guideline.
 - In zlib jobs the chunk walker reads at most 32 beats past the next known header, so a
   stored chunk inside a zlib stream waits one read latency at its start. Codec none is not
   affected. Each chunk header costs about 6 cycles.
