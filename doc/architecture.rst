@@ -81,10 +81,13 @@ Read streamer
 -------------
 
 Clients request with ``rd_req_valid[c]``, ``rd_req_addr`` (64-byte aligned),
-``rd_req_beats`` (1 to 16, never across 4 KiB) and ``rd_req_slot``. A request is accepted
-only when a 1 KiB landing slot is free for the client's class: the stream client may hold
-at most 12 slots, the engines together are always left two and the bitmap reader one. The
-client must be able to take the whole burst when it asks. Data returns per client in
+``rd_req_beats`` (1 to 16, never across 4 KiB) and ``rd_req_slot``. Each client has a
+two-entry register slice, so ``rd_req_ready`` comes from a flop. A request held in the
+slice is granted only when a 1 KiB landing slot is free for the client's class: the stream
+client may hold at most 12 slots, the engines together are always left two and the bitmap
+reader one. A held request counts in ``rd_busy`` of its slot, and a request of a killed
+slot is dropped when it is granted. The client must be able to take the whole burst when
+it asks. Data returns per client in
 request order on the shared ``rd_data`` / ``rd_data_last`` bus with ``rd_data_valid[c]``
 and ``rd_data_ready[c]``, one beat per cycle in all. Beats of all clients leave through one
 in-order delivery queue of ``HW_RD_SKID`` entries. The engines and the bitmap reader
@@ -96,7 +99,8 @@ job table when the beat lands. The beat is still delivered.
 
 The landing buffer is 16 KiB in one-port RAM, organised as 128 lines of two beats used in
 alternate read and write cycles, so that it sustains one beat in and one beat out per
-cycle.
+cycle. The first beat of a line waits in a gather RAM with one word per client until its
+partner arrives.
 
 Chunk walker (hw_chk)
 ---------------------
@@ -267,6 +271,8 @@ a ``bb_eoj`` token. In filter mode none no bitmap beat is produced.
 Writers and records
 -------------------
 
+Both writers take their beats through a two-entry register slice, so ``ob_ready`` and
+``bb_ready`` come from flops, and a beat held in a slice counts in ``wr_busy`` of its slot.
 The output writer gathers a job's beats into 32-beat bursts in a 4 KiB buffer of two
 halves, cuts bursts at 4 KiB boundaries and at the job's end, clips every beat's strobes
 to the output window, and raises ``OUT_OVERFLOW`` when a beat would pass the capacity. A

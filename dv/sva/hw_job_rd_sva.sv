@@ -43,7 +43,11 @@ module hw_job_rd_sva (
     input wire outq_push_ready,
     input wire outq_killed,
     input wire r_valid,
-    input wire r_id_ok
+    input wire r_id_ok,
+    input wire [9:0] held_valid,
+    input wire [19:0] held_slot,
+    input wire [9:0] grant,
+    input wire [3:0] rd_busy
 );
 
   localparam CLIENTS = 10;
@@ -130,8 +134,13 @@ module hw_job_rd_sva (
       assert property (@(posedge clk) disable iff (!rst_n)
         rd_req_valid[g] && !rd_req_ready[g] && !job_kill[slot] |=> ({addr, beats, slot} == request_q));
 
-      req_ready_valid :
-      assert property (@(posedge clk) disable iff (!rst_n) rd_req_ready[g] |-> rd_req_valid[g]);
+      grant_held :
+      assert property (@(posedge clk) disable iff (!rst_n) grant[g] |-> held_valid[g]);
+
+      // a held request keeps its job slot busy until it is granted
+      held_busy :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        held_valid[g] |-> rd_busy[held_slot[g*2+:2]]);
 
       // a beat of a killed slot may be withdrawn, everything else is held
       data_hold :
@@ -142,10 +151,13 @@ module hw_job_rd_sva (
       if (g == 9) begin : g_bitmap
         bitmap_open :
         assert property (@(posedge clk) disable iff (!rst_n)
-          rd_req_ready[g] |-> rd_bmi_open[slot] || job_kill[slot]);
+          grant[g] |-> rd_bmi_open[held_slot[g*2+:2]] || job_kill[held_slot[g*2+:2]]);
       end
     end
   endgenerate
+
+  grant_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(grant));
 
   data_onehot :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(rd_data_valid));
@@ -272,5 +284,9 @@ bind hw_job_rd hw_job_rd_sva u_sva (
     .outq_push_ready(u_land.rd_outq_in_ready),
     .outq_killed(u_land.rd_outq_killed),
     .r_valid(u_land.rd_r_valid_q),
-    .r_id_ok(u_land.rd_r_id_ok)
+    .r_id_ok(u_land.rd_r_id_ok),
+    .held_valid(u_req.rd_held_valid),
+    .held_slot(u_req.rd_held_slot),
+    .grant(rd_alloc_grant),
+    .rd_busy(rd_busy)
 );

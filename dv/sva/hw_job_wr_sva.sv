@@ -38,7 +38,12 @@ module hw_job_wr_sva (
     input wire wfifo_push_ready,
     input wire [2:0] bq_push,
     input wire [2:0] bq_push_ready,
-    input wire [3:0] outstanding
+    input wire [3:0] outstanding,
+    input wire ob_held_valid,
+    input wire [1:0] ob_held_slot,
+    input wire bb_held_valid,
+    input wire [1:0] bb_held_slot,
+    input wire [3:0] wr_busy
 );
 
   localparam MAX_BURSTS = 8;
@@ -217,6 +222,13 @@ module hw_job_wr_sva (
   bq_overflow :
   assert property (@(posedge clk) disable iff (!rst_n) (bq_push & ~bq_push_ready) == 3'd0);
 
+  // a beat in an input slice keeps its job slot busy
+  ob_held_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) ob_held_valid |-> wr_busy[ob_held_slot]);
+
+  bb_held_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) bb_held_valid |-> wr_busy[bb_held_slot]);
+
   rec_ready_valid :
   assert property (@(posedge clk) disable iff (!rst_n) rec_ready |-> rec_valid);
 
@@ -262,5 +274,10 @@ bind hw_job_wr hw_job_wr_sva u_sva (
     .wfifo_push_ready(u_wmux.wm_wf_in_ready),
     .bq_push         (u_wmux.wm_bq_push),
     .bq_push_ready   (u_wmux.wm_bq_in_ready),
-    .outstanding     (u_wmux.wm_outstanding_q)
+    .outstanding     (u_wmux.wm_outstanding_q),
+    .ob_held_valid   (wr_ob_valid),
+    .ob_held_slot    (wr_ob_slot),
+    .bb_held_valid   (wr_bb_valid),
+    .bb_held_slot    (wr_bb_slot),
+    .wr_busy         (wr_busy)
 );

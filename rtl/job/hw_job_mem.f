@@ -1,4 +1,5 @@
 hw_job_rr.v
+hw_job_slice.v
 hw_job_rd_req.v
 hw_job_rd_land.v
 hw_job_rd.v

@@ -93,6 +93,7 @@ module hw_job_rd (
   wire [LAND_SLOTS-1:0] rd_lnd_alloc;
   wire rd_release;
   wire [HW_CLIENT_W-1:0] rd_release_client;
+  wire [HW_SLOTS-1:0] rd_req_busy;
 
   hw_job_rd_req u_req (
       .clk(clk),
@@ -104,6 +105,7 @@ module hw_job_rd (
       .rd_req_slot(rd_req_slot),
       .rd_bmi_open(rd_bmi_open),
       .job_kill(job_kill),
+      .rd_req_busy(rd_req_busy),
       .rd_lnd_alloc(rd_lnd_alloc),
       .rd_release(rd_release),
       .rd_release_client(rd_release_client),
@@ -144,6 +146,7 @@ module hw_job_rd (
       .rd_data(rd_data),
       .rd_data_last(rd_data_last),
       .job_kill(job_kill),
+      .rd_req_busy(rd_req_busy),
       .rd_busy(rd_busy),
       .rd_err_valid(rd_err_valid),
       .rd_err_slot(rd_err_slot),

@@ -17,6 +17,7 @@ module hw_job_rd_land (
     rd_data,
     rd_data_last,
     job_kill,
+    rd_req_busy,
     rd_busy,
     rd_err_valid,
     rd_err_slot,
@@ -71,6 +72,7 @@ module hw_job_rd_land (
 
   // teardown and errors
   input wire [HW_SLOTS-1:0] job_kill;
+  input wire [HW_SLOTS-1:0] rd_req_busy;
   output wire [HW_SLOTS-1:0] rd_busy;
   output wire rd_err_valid;
   output wire [HW_SLOT_W-1:0] rd_err_slot;
@@ -196,24 +198,20 @@ module hw_job_rd_land (
   end
 
   // landing: pair beats into lines
-  reg [HW_DATA_W-1:0] rd_gather_q[0:HW_CLIENTS-1];
   reg [LAND_BEATS_W-1:0] rd_arr_beat_q[0:HW_CLIENTS-1];
   reg [LAND_W-1:0] rd_r_land;
   reg [LAND_BEATS_W-1:0] rd_r_beat;
-  reg [HW_DATA_W-1:0] rd_r_gather;
   reg rd_r_id_ok;
 
   always @(*) begin
-    rd_r_land   = {LAND_W{1'b0}};
-    rd_r_beat   = {LAND_BEATS_W{1'b0}};
-    rd_r_gather = {HW_DATA_W{1'b0}};
-    rd_r_id_ok  = 1'b0;
+    rd_r_land  = {LAND_W{1'b0}};
+    rd_r_beat  = {LAND_BEATS_W{1'b0}};
+    rd_r_id_ok = 1'b0;
     for (c = 0; c < HW_CLIENTS; c = c + 1) begin
       if (rd_r_id_q == c[HW_CLIENT_W-1:0]) begin
-        rd_r_land   = rd_arr_land[c*LAND_W+:LAND_W];
-        rd_r_beat   = rd_arr_beat_q[c];
-        rd_r_gather = rd_gather_q[c];
-        rd_r_id_ok  = rd_arr_valid[c];
+        rd_r_land  = rd_arr_land[c*LAND_W+:LAND_W];
+        rd_r_beat  = rd_arr_beat_q[c];
+        rd_r_id_ok = rd_arr_valid[c];
       end
     end
   end
@@ -241,19 +239,42 @@ module hw_job_rd_land (
     end
   end
 
-  always @(posedge clk) begin
-    for (c = 0; c < HW_CLIENTS; c = c + 1) begin
-      if (rd_r_take && !rd_r_line_done && (rd_r_id_q == c[HW_CLIENT_W-1:0])) begin
-        rd_gather_q[c] <= rd_r_data_q;
-      end
+  // The first beat of a line waits in the gather ram, one word per client, which is read
+  // while the next beat is still on the bus. When that beat is the partner of the one being
+  // written, the ram returns the old word, so the copy kept in the line register is used.
+  wire rd_gather_write = rd_r_take && !rd_r_line_done;
+  wire [HW_DATA_W-1:0] rd_gather_rdata;
+  reg rd_gather_fwd_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_gather_fwd_q <= 1'b0;
+    end else begin
+      rd_gather_fwd_q <= rd_gather_write && m_axi_rvalid && (m_axi_rid == rd_r_id_q);
     end
   end
+
+  hw_ram_1r1w #(
+      .WIDTH (HW_DATA_W),
+      .DEPTH (HW_CLIENTS),
+      .ADDR_W(HW_CLIENT_W)
+  ) u_gather_ram (
+      .clk      (clk),
+      .ram_we   (rd_gather_write),
+      .ram_waddr(rd_r_id_q),
+      .ram_wdata(rd_r_data_q),
+      .ram_re   (m_axi_rvalid),
+      .ram_raddr(m_axi_rid),
+      .ram_rdata(rd_gather_rdata)
+  );
 
   // line write, one cycle after the last beat of the line
   reg rd_wr_valid_q;
   reg [LINE_ADDR_W-1:0] rd_wr_addr_q;
   reg [LINE_W-1:0] rd_wr_line_q;
   wire rd_wr_next = rd_r_take && rd_r_line_done;
+  wire [HW_DATA_W-1:0] rd_wr_low = !rd_r_beat[0] ? rd_r_data_q :
+      rd_gather_fwd_q ? rd_wr_line_q[HW_DATA_W-1:0] : rd_gather_rdata;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -264,9 +285,12 @@ module hw_job_rd_land (
   end
 
   always @(posedge clk) begin
+    if (rd_gather_write) begin
+      rd_wr_line_q[HW_DATA_W-1:0] <= rd_r_data_q;
+    end
     if (rd_wr_next) begin
       rd_wr_addr_q <= {rd_r_land, rd_r_beat[3:1]};
-      rd_wr_line_q <= rd_r_beat[0] ? {rd_r_data_q, rd_r_gather} : {rd_r_data_q, rd_r_data_q};
+      rd_wr_line_q <= {rd_r_data_q, rd_wr_low};
     end
   end
 
@@ -604,6 +628,6 @@ module hw_job_rd_land (
     end
   end
 
-  assign rd_busy = rd_busy_land;
+  assign rd_busy = rd_busy_land | rd_req_busy;
 
 endmodule

@@ -8,6 +8,7 @@ module hw_job_rd_req (
     rd_req_slot,
     rd_bmi_open,
     job_kill,
+    rd_req_busy,
     rd_lnd_alloc,
     rd_release,
     rd_release_client,
@@ -41,6 +42,7 @@ module hw_job_rd_req (
   localparam STREAM_MAX = 12;
   localparam ENGINE_RESERVE = 2;
   localparam AR_FIFO_W = HW_ID_W + HW_ALIGN_ADDR_W + 4;
+  localparam REQ_W = HW_ALIGN_ADDR_W + HW_RD_BEATS_W + HW_SLOT_W;
   localparam AXI_SIZE_BEAT = 3'd6;
   localparam AXI_BURST_INCR = 2'b01;
   localparam AXI_CACHE_MODIFIABLE = 4'b0011;
@@ -56,6 +58,7 @@ module hw_job_rd_req (
   input wire [HW_CLIENTS*HW_SLOT_W-1:0] rd_req_slot;
   input wire [HW_SLOTS-1:0] rd_bmi_open;
   input wire [HW_SLOTS-1:0] job_kill;
+  output reg [HW_SLOTS-1:0] rd_req_busy;
 
   // landing slots
   input wire [LAND_SLOTS-1:0] rd_lnd_alloc;
@@ -104,16 +107,61 @@ module hw_job_rd_req (
   assign rd_engine_ok = (rd_held_total + rd_bitmap_reserve < LAND_SLOTS);
   assign rd_bitmap_ok = (rd_held_total + rd_engine_reserve < LAND_SLOTS);
 
-  // request arbitration
+  // request slices, so that a client's ready comes from a flop
+  wire [HW_CLIENTS-1:0] rd_held_valid;
+  wire [HW_CLIENTS*HW_ALIGN_ADDR_W-1:0] rd_held_addr;
+  wire [HW_CLIENTS*HW_RD_BEATS_W-1:0] rd_held_beats;
+  wire [HW_CLIENTS*HW_SLOT_W-1:0] rd_held_slot;
+  wire [HW_CLIENTS*HW_SLOTS-1:0] rd_held_busy;
+  wire [HW_CLIENTS-1:0] rd_req_grant;
+
+  // addresses are beat aligned, so the low bits are not kept
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [HW_CLIENTS*HW_ADDR_W-1:0] rd_req_addr_all = rd_req_addr;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  generate
+    for (g = 0; g < HW_CLIENTS; g = g + 1) begin : g_slice
+      hw_job_slice #(
+          .WIDTH(REQ_W)
+      ) u_slice (
+          .clk(clk),
+          .rst_n(rst_n),
+          .in_valid(rd_req_valid[g]),
+          .in_ready(rd_req_ready[g]),
+          .in_data({
+            rd_req_addr_all[g*HW_ADDR_W+HW_BEAT_W+:HW_ALIGN_ADDR_W],
+            rd_req_beats[g*HW_RD_BEATS_W+:HW_RD_BEATS_W],
+            rd_req_slot[g*HW_SLOT_W+:HW_SLOT_W]
+          }),
+          .out_valid(rd_held_valid[g]),
+          .out_ready(rd_req_grant[g]),
+          .out_data({
+            rd_held_addr[g*HW_ALIGN_ADDR_W+:HW_ALIGN_ADDR_W],
+            rd_held_beats[g*HW_RD_BEATS_W+:HW_RD_BEATS_W],
+            rd_held_slot[g*HW_SLOT_W+:HW_SLOT_W]
+          }),
+          .slice_busy(rd_held_busy[g*HW_SLOTS+:HW_SLOTS])
+      );
+    end
+  endgenerate
+
+  always @(*) begin
+    rd_req_busy = {HW_SLOTS{1'b0}};
+    for (c = 0; c < HW_CLIENTS; c = c + 1) begin
+      rd_req_busy = rd_req_busy | rd_held_busy[c*HW_SLOTS+:HW_SLOTS];
+    end
+  end
+
+  // request arbitration over the slices
   wire [HW_CLIENTS-1:0] rd_req_killed;
   wire [HW_CLIENTS-1:0] rd_req_class_ok;
   wire [HW_CLIENTS-1:0] rd_req_elig;
-  wire [HW_CLIENTS-1:0] rd_req_grant;
   wire rd_ar_fifo_ready;
 
   generate
     for (g = 0; g < HW_CLIENTS; g = g + 1) begin : g_req
-      wire [HW_SLOT_W-1:0] req_slot = rd_req_slot[g*HW_SLOT_W+:HW_SLOT_W];
+      wire [HW_SLOT_W-1:0] req_slot = rd_held_slot[g*HW_SLOT_W+:HW_SLOT_W];
       assign rd_req_killed[g] = job_kill[req_slot];
       if (g == HW_CLIENT_STREAM) begin : g_stream
         assign rd_req_class_ok[g] = rd_stream_ok;
@@ -122,7 +170,7 @@ module hw_job_rd_req (
       end else begin : g_engine
         assign rd_req_class_ok[g] = rd_engine_ok;
       end
-      assign rd_req_elig[g] = rd_req_valid[g] &&
+      assign rd_req_elig[g] = rd_held_valid[g] &&
           (rd_req_killed[g] || (rd_req_class_ok[g] && rd_ar_fifo_ready));
     end
   endgenerate
@@ -137,26 +185,24 @@ module hw_job_rd_req (
       .rr_grant  (rd_req_grant)
   );
 
-  assign rd_req_ready = rd_req_grant;
-
   reg [HW_CLIENT_W-1:0] rd_req_client;
-  reg [HW_ADDR_W-1:0] rd_req_addr_sel;
+  reg [HW_ALIGN_ADDR_W-1:0] rd_req_addr_sel;
   reg [HW_RD_BEATS_W-1:0] rd_req_beats_sel;
   reg [HW_SLOT_W-1:0] rd_req_slot_sel;
   reg rd_req_killed_sel;
 
   always @(*) begin
     rd_req_client = {HW_CLIENT_W{1'b0}};
-    rd_req_addr_sel = {HW_ADDR_W{1'b0}};
+    rd_req_addr_sel = {HW_ALIGN_ADDR_W{1'b0}};
     rd_req_beats_sel = {HW_RD_BEATS_W{1'b0}};
     rd_req_slot_sel = {HW_SLOT_W{1'b0}};
     rd_req_killed_sel = 1'b0;
     for (c = 0; c < HW_CLIENTS; c = c + 1) begin
       if (rd_req_grant[c]) begin
         rd_req_client = rd_req_client | c[HW_CLIENT_W-1:0];
-        rd_req_addr_sel = rd_req_addr_sel | rd_req_addr[c*HW_ADDR_W+:HW_ADDR_W];
-        rd_req_beats_sel = rd_req_beats_sel | rd_req_beats[c*HW_RD_BEATS_W+:HW_RD_BEATS_W];
-        rd_req_slot_sel = rd_req_slot_sel | rd_req_slot[c*HW_SLOT_W+:HW_SLOT_W];
+        rd_req_addr_sel = rd_req_addr_sel | rd_held_addr[c*HW_ALIGN_ADDR_W+:HW_ALIGN_ADDR_W];
+        rd_req_beats_sel = rd_req_beats_sel | rd_held_beats[c*HW_RD_BEATS_W+:HW_RD_BEATS_W];
+        rd_req_slot_sel = rd_req_slot_sel | rd_held_slot[c*HW_SLOT_W+:HW_SLOT_W];
         rd_req_killed_sel = rd_req_killed_sel | rd_req_killed[c];
       end
     end
@@ -188,7 +234,7 @@ module hw_job_rd_req (
   /* verilator lint_on UNUSEDSIGNAL */
   wire [3:0] rd_req_len = rd_req_beats_sel[3:0] - 4'd1;
 
-  assign rd_ar_entry = {rd_req_client, rd_req_addr_sel[HW_ADDR_W-1:HW_BEAT_W], rd_req_len};
+  assign rd_ar_entry = {rd_req_client, rd_req_addr_sel, rd_req_len};
 
   hw_fifo #(
       .WIDTH  (AR_FIFO_W),

@@ -44,6 +44,8 @@ module hw_job_wbuf #(
   localparam COUNT_W = HALF_W + 1;
   localparam ROOM_W = HW_COUNT_W + 1;
   localparam PAGE_LAST = {(HW_BEAT_W) {1'b1}};
+  localparam STROBE_GROUP_BYTES = 8;
+  localparam STROBE_GROUPS = HW_STRB_W / STROBE_GROUP_BYTES;
 
   // half states
   localparam HALF_FREE = 2'd0;
@@ -141,13 +143,24 @@ module hw_job_wbuf #(
   wire wb_close_end = wb_end && wb_filling;
   wire wb_close = wb_close_beat || wb_close_end || wb_close_foreign;
 
-  reg [HW_STRB_W-1:0] wb_strobe;
+  // byte strobes from the clipped count, decoded per group of eight bytes
+  wire [STROBE_GROUPS-1:0] wb_group_full;
+  wire [STROBE_GROUPS-1:0] wb_group_part;
+  wire [STROBE_GROUP_BYTES-1:0] wb_part_bytes;
+  wire [HW_STRB_W-1:0] wb_strobe;
 
-  always @(*) begin
-    for (i = 0; i < HW_STRB_W; i = i + 1) begin
-      wb_strobe[i] = (i < wb_clip);
+  generate
+    for (g = 0; g < STROBE_GROUPS; g = g + 1) begin : g_group
+      assign wb_group_full[g] = (wb_clip[6:3] > g);
+      assign wb_group_part[g] = (wb_clip[6:3] == g);
+      assign wb_strobe[g*STROBE_GROUP_BYTES+:STROBE_GROUP_BYTES] =
+          {STROBE_GROUP_BYTES{wb_group_full[g]}} |
+          ({STROBE_GROUP_BYTES{wb_group_part[g]}} & wb_part_bytes);
     end
-  end
+    for (g = 0; g < STROBE_GROUP_BYTES; g = g + 1) begin : g_part
+      assign wb_part_bytes[g] = (wb_clip[2:0] > g);
+    end
+  endgenerate
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -264,39 +277,20 @@ module hw_job_wbuf #(
     end
   end
 
-  // buffer rams, one per half
-  reg wb_drain_half_q;
-  wire [ENTRY_W-1:0] wb_rdata[0:1];
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      wb_drain_half_q <= 1'b0;
-    end else if (drain_en) begin
-      wb_drain_half_q <= drain_half;
-    end
-  end
-
-  generate
-    for (g = 0; g < 2; g = g + 1) begin : g_half
-      wire write = wb_beat && (wb_fill_q == g);
-      wire read = drain_en && (drain_half == g);
-
-      hw_ram_1p #(
-          .WIDTH (ENTRY_W),
-          .DEPTH (HALF_BEATS),
-          .ADDR_W(HALF_W)
-      ) u_ram (
-          .clk      (clk),
-          .ram_en   (write || read),
-          .ram_we   (write),
-          .ram_addr (write ? wb_index[HALF_W-1:0] : drain_index),
-          .ram_wdata({wb_strobe, in_data}),
-          .ram_rdata(wb_rdata[g])
-      );
-    end
-  endgenerate
-
-  assign drain_data = wb_rdata[wb_drain_half_q];
+  // buffer ram, the half as the top address bit
+  hw_ram_1r1w #(
+      .WIDTH (ENTRY_W),
+      .DEPTH (2 * HALF_BEATS),
+      .ADDR_W(HALF_W + 1)
+  ) u_ram (
+      .clk      (clk),
+      .ram_we   (wb_beat),
+      .ram_waddr({wb_fill_q, wb_index[HALF_W-1:0]}),
+      .ram_wdata({wb_strobe, in_data}),
+      .ram_re   (drain_en),
+      .ram_raddr({drain_half, drain_index}),
+      .ram_rdata(drain_data)
+  );
 
   // busy per job slot
   reg [HW_SLOTS-1:0] wb_busy;

@@ -136,12 +136,13 @@ module hw_job_wr (
   input wire m_axi_bvalid;
   output wire m_axi_bready;
 
-
   localparam OUT_HALF_BEATS = 32;
   localparam OUT_HALF_W = 5;
   localparam BMP_HALF_BEATS = 8;
   localparam BMP_HALF_W = 3;
   localparam ENTRY_W = HW_DATA_W + HW_STRB_W;
+  localparam BB_W = HW_DATA_W + 7 + HW_SLOT_W + 1;
+  localparam OB_W = BB_W + 2 * HW_COUNT_W;
 
   integer i;
   genvar g;
@@ -168,6 +169,52 @@ module hw_job_wr (
       assign wr_bmo_window[g*HW_COUNT_W+:HW_COUNT_W] = wr_bmo_window_q[g];
     end
   endgenerate
+
+  // input slices, so that the readies to hw_flt come from flops
+  wire wr_ob_valid;
+  wire wr_ob_ready;
+  wire [HW_DATA_W-1:0] wr_ob_data;
+  wire [6:0] wr_ob_bytes;
+  wire [HW_SLOT_W-1:0] wr_ob_slot;
+  wire wr_ob_eoj;
+  wire [HW_COUNT_W-1:0] wr_ob_values;
+  wire [HW_COUNT_W-1:0] wr_ob_rows;
+  wire wr_bb_valid;
+  wire wr_bb_ready;
+  wire [HW_DATA_W-1:0] wr_bb_data;
+  wire [6:0] wr_bb_bytes;
+  wire [HW_SLOT_W-1:0] wr_bb_slot;
+  wire wr_bb_eoj;
+  wire [HW_SLOTS-1:0] wr_ob_busy;
+  wire [HW_SLOTS-1:0] wr_bb_busy;
+
+  hw_job_slice #(
+      .WIDTH(OB_W)
+  ) u_ob_slice (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .in_valid  (ob_valid),
+      .in_ready  (ob_ready),
+      .in_data   ({ob_data, ob_bytes, ob_eoj, ob_values, ob_rows, ob_slot}),
+      .out_valid (wr_ob_valid),
+      .out_ready (wr_ob_ready),
+      .out_data  ({wr_ob_data, wr_ob_bytes, wr_ob_eoj, wr_ob_values, wr_ob_rows, wr_ob_slot}),
+      .slice_busy(wr_ob_busy)
+  );
+
+  hw_job_slice #(
+      .WIDTH(BB_W)
+  ) u_bb_slice (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .in_valid  (bb_valid),
+      .in_ready  (bb_ready),
+      .in_data   ({bb_data, bb_bytes, bb_eoj, bb_slot}),
+      .out_valid (wr_bb_valid),
+      .out_ready (wr_bb_ready),
+      .out_data  ({wr_bb_data, wr_bb_bytes, wr_bb_eoj, wr_bb_slot}),
+      .slice_busy(wr_bb_busy)
+  );
 
   // output buffer
   wire wr_out_eoj_valid;
@@ -200,12 +247,12 @@ module hw_job_wr (
       .job_window   (job_out_cap),
       .job_enable   ({HW_SLOTS{1'b1}}),
       .job_kill     (job_kill),
-      .in_valid     (ob_valid),
-      .in_ready     (ob_ready),
-      .in_data      (ob_data),
-      .in_bytes     (ob_bytes),
-      .in_slot      (ob_slot),
-      .in_eoj       (ob_eoj),
+      .in_valid     (wr_ob_valid),
+      .in_ready     (wr_ob_ready),
+      .in_data      (wr_ob_data),
+      .in_bytes     (wr_ob_bytes),
+      .in_slot      (wr_ob_slot),
+      .in_eoj       (wr_ob_eoj),
       .eoj_valid    (wr_out_eoj_valid),
       .eoj_slot     (wr_out_eoj_slot),
       .eoj_bytes    (wr_out_eoj_bytes),
@@ -261,12 +308,12 @@ module hw_job_wr (
       .job_window   (wr_bmo_window),
       .job_enable   (job_bmo_en),
       .job_kill     (job_kill),
-      .in_valid     (bb_valid),
-      .in_ready     (bb_ready),
-      .in_data      (bb_data),
-      .in_bytes     (bb_bytes),
-      .in_slot      (bb_slot),
-      .in_eoj       (bb_eoj),
+      .in_valid     (wr_bb_valid),
+      .in_ready     (wr_bb_ready),
+      .in_data      (wr_bb_data),
+      .in_bytes     (wr_bb_bytes),
+      .in_slot      (wr_bb_slot),
+      .in_eoj       (wr_bb_eoj),
       .eoj_valid    (wr_bmp_eoj_valid),
       .eoj_slot     (wr_bmp_eoj_slot),
       .eoj_bytes    (wr_bmp_eoj_bytes),
@@ -351,7 +398,7 @@ module hw_job_wr (
   );
 
   // end of job per slot, reported once output and bitmap have both passed
-  wire wr_ob_end = ob_valid && ob_ready && ob_eoj && !job_kill[ob_slot];
+  wire wr_ob_end = wr_ob_valid && wr_ob_ready && wr_ob_eoj && !job_kill[wr_ob_slot];
   reg [HW_SLOTS-1:0] wr_ob_done_q;
   reg [HW_SLOTS-1:0] wr_bb_done_q;
   reg [HW_COUNT_W-1:0] wr_values_q[0:HW_SLOTS-1];
@@ -393,9 +440,9 @@ module hw_job_wr (
 
   always @(posedge clk) begin
     for (i = 0; i < HW_SLOTS; i = i + 1) begin
-      if (wr_ob_end && (ob_slot == i[HW_SLOT_W-1:0])) begin
-        wr_values_q[i] <= ob_values;
-        wr_rows_q[i]   <= ob_rows;
+      if (wr_ob_end && (wr_ob_slot == i[HW_SLOT_W-1:0])) begin
+        wr_values_q[i] <= wr_ob_values;
+        wr_rows_q[i]   <= wr_ob_rows;
       end
       if (wr_out_eoj_valid && (wr_out_eoj_slot == i[HW_SLOT_W-1:0])) begin
         wr_out_bytes_q[i] <= wr_out_eoj_bytes;
@@ -501,7 +548,7 @@ module hw_job_wr (
     end
   end
 
-  assign wr_busy = wr_out_busy | wr_bmp_busy | wr_mux_busy | wr_ob_done_q | wr_bb_done_q |
-      wr_err_busy;
+  assign wr_busy = wr_ob_busy | wr_bb_busy | wr_out_busy | wr_bmp_busy | wr_mux_busy | wr_ob_done_q |
+      wr_bb_done_q | wr_err_busy;
 
 endmodule

@@ -118,9 +118,9 @@ fakeregfile macros through the RAM wrappers.
 | top level | 137 | 0 |
 | total | 1,453,441 | 393 |
 
-The flow's memory limit is raised to 8,192 bits in `syn/config.mk`, because three flop
-arrays outside the RAM wrappers are above 4,096 bits: the chunk walker's line FIFO, the
-staging output line FIFO and the read streamer's gather register.
+The flow's memory limit is raised to 8,192 bits in `syn/config.mk`, because two flop
+arrays outside the RAM wrappers are above 4,096 bits: the chunk walker's line FIFO and the
+staging output line FIFO.
 
 ## Known issues
 
