@@ -118,9 +118,9 @@ fakeregfile macros through the RAM wrappers.
 | top level | 137 | 0 |
 | total | 1,453,441 | 393 |
 
-The flow's memory limit is raised to 8,192 bits in `syn/config.mk`, because three flop
-arrays outside the RAM wrappers are above 4,096 bits: the chunk walker's line FIFO, the
-staging output line FIFO and the read streamer's gather register.
+The flow's memory limit is raised to 8,192 bits in `syn/config.mk`, because two flop
+arrays outside the RAM wrappers are above 4,096 bits: the chunk walker's line FIFO and the
+staging output line FIFO.
 
 ## Known issues
 
@@ -141,7 +141,6 @@ staging output line FIFO and the read streamer's gather register.
   three builds run their own subset: the register, capability and descriptor-check tests,
   a random profile and reset in mid-traffic, plus the filter-mode rejection (without the
   filter) and the chunk-header and zlib tests (without inflate).
-- `rtl/job/hw_job_rd.v` (about 620 lines) is past the 600-line split guideline.
 - In zlib jobs the chunk walker reads at most 32 beats past the next known header, so a
   stored chunk inside a zlib stream waits one read latency at its start. Codec none is not
   affected. Each chunk header costs about 6 cycles.
