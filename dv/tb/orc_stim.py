@@ -2,10 +2,15 @@ import os
 import sys
 
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "model"))
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "unit", "inf"))
 
+from inf_stim import column
 from orcmodel import chunks, rlev2
 
 RUN_MAX = 512
+# column kinds of the inflate unit's stimulus; counters and small signed values can go negative
+COLUMN_KINDS = ("time", "time", "category", "id")
+SIGNED_KINDS = ("counter", "signed")
 
 
 def bounds(width, signed):
@@ -143,3 +148,15 @@ def stored_split(data, cuts):
         sizes.append(cut - previous)
         previous = cut
     return chunks.frame_stored(data, sizes)
+
+
+
+def column_stream(rng, size, signed=False):
+    # table columns cut into runs as the orc writer cuts them, until the stream holds size bytes
+    kinds = COLUMN_KINDS + SIGNED_KINDS if signed else COLUMN_KINDS
+    encoder = rlev2.Encoder(signed)
+    while len(encoder.data) < size:
+        wanted = max(40, min(3000, (size - len(encoder.data)) // 2))
+        _, values = column(rng, rng.choice(kinds), rng.randrange(wanted // 2, wanted + 1))
+        encoder.auto(values)
+    return bytes(encoder.data), list(encoder.values)

@@ -2,16 +2,22 @@ import random
 
 import cocotb
 from cocotb.triggers import ClockCycles, RisingEdge
-from orcmodel import rlev2
+from orcmodel import chunks, rlev2
 
 import orc_env as orc
-from orc_env import WID_OUTPUT
+from orc_env import CODEC_ZLIB, WID_OUTPUT
 from orc_mem import cycle_now
+from orc_stim import column_stream
 
 RUNS = 64
 RUN_VALUES = 512
 REPEAT_RUNS = 8192
 TARGET_BEATS = 0.90
+INFLATE_JOBS = 4
+INFLATE_CHUNKS = 8
+CHUNK_BYTES = 16 * 1024
+ENGINES = 8
+TARGET_INFLATE = 6.0
 
 
 async def measure(dut, name, stream, count, width, **fields):
@@ -193,3 +199,74 @@ async def test_rate_predicate_w32(dut):
 @cocotb.test(timeout_time=20, timeout_unit="ms")
 async def test_rate_predicate_w64(dut):
     await beats_case(dut, "predicate", 64)
+
+
+def inflate_job(env, rng, index):
+    signed = index % 2 == 1
+    data, values = column_stream(rng, INFLATE_CHUNKS * CHUNK_BYTES, signed)
+    plan = [(min(CHUNK_BYTES, len(data) - start), chunks.ZLIB) for start in range(0, len(data), CHUNK_BYTES)]
+    stream = chunks.frame(data, plan, level=6)
+    walked = chunks.walk(stream, 0x7F_FFFF)
+    compressed = sum(chunk.length for chunk in walked.chunks)
+    job = env.job(stream, len(values), width=64, signed=signed, codec=CODEC_ZLIB, label=f"inflate rate {index}")
+    originals = b"".join((value & (1 << 64) - 1).to_bytes(8, "little") for value in values)
+    return job, data, compressed, originals, len(plan)
+
+
+@cocotb.test(timeout_time=200, timeout_unit="ms")
+async def test_rate_inflate(dut):
+    env = await orc.make_env(dut, "rate_inflate", enable=False)
+    assert env.inf_enable, "the inflate rate needs an INF_ENABLE = 1 build"
+    env.mem.set_latency(read=150, write=150)
+    rng = random.Random("inflate")
+    made = [inflate_job(env, rng, index) for index in range(INFLATE_JOBS)]
+    jobs = [job for job, *_ in made]
+    full_chunks = sum(len(data) // CHUNK_BYTES for _, data, *_ in made)
+    assert full_chunks >= 24, f"only {full_chunks} chunks of 16 KiB"
+    await env.submit_all(jobs)
+
+    # the ports show when an engine starts to read (ARID 1 to 8) but not when it has written its
+    # last line to staging, so the engines' own idle flags and line handshakes are sampled
+    busy_cycles = []
+    engine_bytes = []
+    byte_field = 8
+    engine_mask = (1 << ENGINES) - 1
+
+    async def sample():
+        while True:
+            await RisingEdge(dut.clk)
+            idle = int(dut.inf_idle.value)
+            taken = int(dut.pl_valid.value) & int(dut.pl_ready.value)
+            moved = 0
+            if taken >> 1:
+                line_bytes = int(dut.pl_bytes.value)
+                for engine in range(ENGINES):
+                    if taken >> (engine + 1) & 1:
+                        moved += line_bytes >> (byte_field * (engine + 1)) & ((1 << byte_field) - 1)
+            engine_bytes.append(moved)
+            busy_cycles.append(idle & engine_mask == 0)
+
+    sampler = cocotb.start_soon(sample())
+    await env.enable()
+    for job in jobs:
+        await env.wait_job(job, cycles=2_000_000)
+    sampler.cancel()
+
+    # values against the encoder's originals, then the memory against the model
+    for job, _, _, originals, _ in made:
+        assert bytes(job.expected.output) == originals, f"model output of '{job.label}' differs from the encoder"
+        env.check(job)
+
+    busy = [cycle for cycle, flag in enumerate(busy_cycles) if flag]
+    assert busy, "the eight engines were never busy at once"
+    first, last = busy[0], busy[-1]
+    moved = sum(engine_bytes[first:last + 1])
+    total = sum(len(data) for _, data, *_ in made)
+    assert sum(engine_bytes) == total, f"engines handed {sum(engine_bytes)} bytes to staging, the jobs hold {total}"
+    compressed = sum(size for _, _, size, *_ in made)
+    rate = moved / (last - first + 1)
+    print(f"RATE inflate w64 {rate:.3f} bytes/cycle (target {TARGET_INFLATE:.2f}), ratio "
+          f"{total / compressed:.2f}, {sum(count for *_, count in made)} chunks, all engines busy in "
+          f"{len(busy)} of {last - first + 1} cycles, {moved} of {total} bytes", flush=True)
+    assert rate >= TARGET_INFLATE, f"inflate at {rate:.3f} bytes/cycle, below {TARGET_INFLATE}"
+    await env.finish()
