@@ -67,18 +67,14 @@ module hw_chk_pack (
   genvar k;
   integer s;
 
-  // rotate so that byte k of the result lands at line byte k and k + 64, one stage per
-  // shift bit
-  wire [HW_DATA_W-1:0] pk_stage[0:HW_BEAT_W];
-  wire [HW_DATA_W-1:0] pk_rotated = pk_stage[HW_BEAT_W];
-
-  assign pk_stage[0] = fr_data;
+  // rotate so that byte k of the result lands at line byte k and k + 64
+  wire [HW_DATA_W-1:0] pk_rotated;
 
   generate
-    for (k = 0; k < HW_BEAT_W; k = k + 1) begin : g_rot
-      localparam STEP = 8 << k;
-      wire [HW_DATA_W-1:0] turned = {pk_stage[k][STEP-1:0], pk_stage[k][HW_DATA_W-1:STEP]};
-      assign pk_stage[k+1] = fr_shift[k] ? turned : pk_stage[k];
+    for (k = 0; k < HW_BEAT_BYTES; k = k + 1) begin : g_rot
+      localparam [HW_BEAT_W-1:0] BYTE_INDEX = k;
+      wire [HW_BEAT_W-1:0] source = fr_shift + BYTE_INDEX;
+      assign pk_rotated[k*8+:8] = fr_data[{source, 3'b000}+:8];
     end
   endgenerate
 
