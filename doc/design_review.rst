@@ -93,7 +93,8 @@ known-issues list.
      - An engine input FIFO of one burst idles about 170 cycles per KiB.
      - low
      - About 4.5 KiB per engine with an input FIFO of at least two bursts.
-     - ``make -C dv/unit/inf rate`` (150-cycle read latency)
+     - ``make -C dv/unit/inf rate`` (150-cycle read latency); ``make rate``:
+       ``test_rate_inflate`` at the top level
    * - S1
      - A BRESP error on a job's last output burst arrives after its end of job, and the
        record says done although data never reached memory.

@@ -35,7 +35,7 @@ Make targets
    * - ``make test``
      - model self-tests, unit testbenches, top-level regression
    * - ``make rate``
-     - decoder throughput under the target conditions, one line per figure
+     - decoder and inflate throughput under the target conditions, one line per figure
    * - ``make mutants``
      - the planted-fault table ``dv/mutants/mutants.tsv`` against its catching tests
 

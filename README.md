@@ -95,10 +95,17 @@ Cycle counts come from simulation with the memory model at 150 cycles of read la
 | short repeats, 8, 16, 32-bit output | >= 1 run/cycle | 1.000 | `make rate` |
 | short repeats, 64-bit output | port limit 0.955 | 0.955 | `make rate` |
 | inflate, eight engines, 16 KiB chunks, zlib level 6 | >= 6 bytes/cycle | 8.86 (ratio 1.7) | `make -C dv/unit/inf rate` |
+| inflate at the top level, four zlib jobs of 16 KiB chunks, while all eight engines are busy | >= 6 bytes/cycle | 9.42 (ratio 1.67) | `make rate` |
 | failed job's record after detection | <= 4,000 cycles | 182 | `make rate` |
 | abort-all to idle | <= 4,000 cycles | 588 | `make rate` |
 | one inflate engine at 3.0 ns, slow corner | slack >= 0 | met, worst path +681 ps | `make -C syn unit TOP=hw_inf_engine` |
 | full design at 3.0 ns, slow corner, logic paths | slack >= 0 | met, worst +780 ps (reset-wiring miss fixed, not re-run) | `make synth` |
+
+The top-level inflate figure counts the bytes that the engines hand to staging from the
+first to the last cycle in which no engine is idle (the engines' `inf_idle` flags). The
+ports show an engine's first read by its `ARID` but not the end of its chunk, so the
+interval is taken from inside the block. The 36 chunks include one shorter tail chunk per
+job, and the output is checked against the encoder's values.
 
 ## Synthesis
 
