@@ -155,6 +155,15 @@ staging output line FIFO and the read streamer's gather register.
   affected. Each chunk header costs about 6 cycles.
 - Pages of a killed job are freed only when its dead entries reach the head of the order
   queue. Recovery stays within its target (182 cycles measured).
+- hw_stg takes every producer line through a two-entry register slice (`hw_skid`, 1,033
+  bits wide), so that `pl_ready` comes from a flop. The nine slices are 81,684 of the
+  216,350 cells of a unit synthesis of hw_stg (`make -C syn unit TOP=hw_stg`). A grant
+  decided one cycle ahead from the held `pl_valid`, with the line taken straight into the
+  write stage, would need no line storage but has not been built.
+- The staging proof lets a producer have one chunk in the writer at a time, counted where
+  the lines leave the slice. In the block an engine can be given its next chunk while its
+  last line still waits in the slice, and the bypass can queue several stored chunks, so
+  the writer's producer lists longer than one entry are covered by simulation only.
 - A patched-base run costs 35 cycles in hw_hdr (the budget's limit, one above its 34-cycle
   aim); end to end the patched rate is 0.914 beats per cycle at 32-bit output.
 - Six of the 30 planted faults in `dv/mutants/mutants.tsv` survive their catching tests
