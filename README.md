@@ -95,10 +95,18 @@ Cycle counts come from simulation with the memory model at 150 cycles of read la
 | short repeats, 8, 16, 32-bit output | >= 1 run/cycle | 1.000 | `make rate` |
 | short repeats, 64-bit output | port limit 0.955 | 0.955 | `make rate` |
 | inflate, eight engines, 16 KiB chunks, zlib level 6 | >= 6 bytes/cycle | 8.85 (ratio 1.7) | `make -C dv/unit/inf rate` |
+| inflate, eight engines, 16 KiB chunks, zlib level 6 | >= 6 bytes/cycle | 8.86 (ratio 1.7) | `make -C dv/unit/inf rate` |
+| inflate at the top level, four zlib jobs of 16 KiB chunks, while all eight engines are busy | >= 6 bytes/cycle | 9.42 (ratio 1.67) | `make rate` |
 | failed job's record after detection | <= 4,000 cycles | 182 | `make rate` |
 | abort-all to idle | <= 4,000 cycles | 588 | `make rate` |
 | one inflate engine at 3.0 ns, slow corner | slack >= 0 | met, worst path +876 ps | `make -C syn unit TOP=hw_inf_engine` |
 | full design at 3.0 ns, slow corner, logic paths | slack >= 0 | met, worst +780 ps (reset-wiring miss fixed, not re-run) | `make synth` |
+
+The top-level inflate figure counts the bytes that the engines hand to staging from the
+first to the last cycle in which no engine is idle (the engines' `inf_idle` flags). The
+ports show an engine's first read by its `ARID` but not the end of its chunk, so the
+interval is taken from inside the block. The 36 chunks include one shorter tail chunk per
+job, and the output is checked against the encoder's values.
 
 ## Synthesis
 
@@ -146,6 +154,15 @@ staging output line FIFO.
   affected. Each chunk header costs about 6 cycles.
 - Pages of a killed job are freed only when its dead entries reach the head of the order
   queue. Recovery stays within its target (182 cycles measured).
+- hw_stg takes every producer line through a two-entry register slice (`hw_skid`, 1,033
+  bits wide), so that `pl_ready` comes from a flop. The nine slices are 81,684 of the
+  216,350 cells of a unit synthesis of hw_stg (`make -C syn unit TOP=hw_stg`). A grant
+  decided one cycle ahead from the held `pl_valid`, with the line taken straight into the
+  write stage, would need no line storage but has not been built.
+- The staging proof lets a producer have one chunk in the writer at a time, counted where
+  the lines leave the slice. In the block an engine can be given its next chunk while its
+  last line still waits in the slice, and the bypass can queue several stored chunks, so
+  the writer's producer lists longer than one entry are covered by simulation only.
 - A patched-base run costs 35 cycles in hw_hdr (the budget's limit, one above its 34-cycle
   aim); end to end the patched rate is 0.901 beats per cycle at 32-bit output, down from
   0.914 since hw_dec registers its buffer read and release, which lengthens the turn-around
