@@ -9,6 +9,7 @@ import sys
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 TABLE = pathlib.Path(__file__).with_name("mutants.tsv")
+FORMAL = ROOT / "dv" / "formal"
 
 # test column prefix -> folder whose Makefile runs it
 SUITES = {
@@ -54,11 +55,65 @@ def make(folder, target, work, test, log):
         return subprocess.run(args, stdout=handle, stderr=subprocess.STDOUT).returncode
 
 
+def equivalent(work, name, log):
+    # miter or eqy run of the product against the mutated copy, PASS shows the fault never
+    # reaches an output
+    for suffix in ("sby", "eqy"):
+        template = FORMAL / "mutants" / f"{name}.{suffix}"
+        if template.exists():
+            break
+    else:
+        return False
+    config = work / template.name
+    config.write_text(template.read_text().replace("@GOLD@", str(ROOT / "rtl"))
+                      .replace("@GATE@", str(work / "rtl")))
+    out = work / f"proof_{name}"
+    args = [suffix, "-f", "-d", str(out), str(config)]
+    with open(log, "a") as handle:
+        subprocess.run(args, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT)
+    if suffix == "eqy":
+        return (out / "PASS").exists()
+    status = out / "status"
+    return status.exists() and status.read_text().split()[:1] == ["PASS"]
+
+
+def caught(work, name, log):
+    # property proof run on the mutated copy, a counterexample kills the mutant
+    found = sorted(FORMAL.glob(f"*/{name}.sby"))
+    if len(found) != 1:
+        return None
+    link = work / "dv"
+    if not link.exists():
+        link.symlink_to(ROOT / "dv")
+    out = work / f"formal_{name}"
+    args = ["sby", "-f", "-d", str(out), str(found[0]), "prove"]
+    with open(log, "a") as handle:
+        subprocess.run(args, cwd=work, stdout=handle, stderr=subprocess.STDOUT)
+    status = out / "status"
+    if not status.exists():
+        return None
+    return status.read_text().split()[:1] == ["FAIL"]
+
+
 def run(row, build_dir):
     work = build_dir / row["ident"]
     if not apply(row, work):
         return row, "line gone"
     log = work / "run.log"
+    suite, _, names = row["test"].partition(":")
+    if suite == "proof":
+        for name in names.split("+"):
+            if not equivalent(work, name, log):
+                return row, f"not proved equivalent by {name}"
+        return row, f"equivalent by {names}"
+    if suite == "formal":
+        for name in names.split("+"):
+            result = caught(work, name, log)
+            if result is None:
+                return row, f"no proof result from {name}"
+            if result:
+                return row, f"killed by {name}"
+        return row, "survived"
     if make(SUITES, "mutant-build", work, row["test"], log) != 0:
         return row, "no build"
     suite, _, names = row["test"].partition(":")
@@ -96,7 +151,7 @@ def main():
     expected = 0
     for row, outcome in results:
         print(f"{row['ident']} {row['unit']:4} {row['where']:32} {outcome}")
-        if outcome.startswith("killed"):
+        if outcome.startswith("killed") or outcome.startswith("equivalent"):
             killed += 1
         elif outcome == "survived" and row["ident"] in known:
             expected += 1

@@ -1,0 +1,29 @@
+[options]
+mode prove
+multiclock off
+timeout 300
+
+[engines]
+abc scorr; pdr
+
+[script]
+read_slang -U SYNTHESIS -I @GOLD@/include -F @GOLD@/dec/hw_dec.f hw_dec_front.sv --top hw_dec_front
+prep -flatten -top hw_dec_front
+rename hw_dec_front gold
+design -stash gold
+read_slang -U SYNTHESIS -I @GATE@/include -F @GATE@/dec/hw_dec.f hw_dec_front.sv --top hw_dec_front
+prep -flatten -top hw_dec_front
+rename hw_dec_front gate
+design -stash gate
+design -copy-from gold -as gold gold
+design -copy-from gate -as gate gate
+read_verilog -sv -formal hw_dec_front_miter.sv
+prep -flatten -top hw_dec_front_miter
+memory_map
+opt_clean -purge
+# registers without a reset start at zero in both copies
+setundef -zero -init
+
+[files]
+dv/formal/mutants/hw_dec_front.sv
+dv/formal/mutants/hw_dec_front_miter.sv
