@@ -68,12 +68,25 @@ synth:
 
 .PHONY: formal
 
-# staging page ownership proof, where any result other than PASS (a time-out too) fails
+# proofs as name:sby file:tasks; any result other than PASS (a time-out too) fails, and each
+# task prints its mode and, where set, its depth
+FORMAL_RUNS = stg:dv/formal/stg/hw_stg.sby:prove,progress,cover \
+  job_table:dv/formal/job/hw_job_table.sby:prove,cover \
+  job_rd:dv/formal/job/hw_job_rd.sby:prove,cover \
+  inf_copy:dv/formal/inf/hw_inf_copy.sby:prove,cover
+
 formal:
 	@mkdir -p $(BUILD_DIR)/formal
-	sby -f --prefix $(BUILD_DIR)/formal/stg dv/formal/stg/hw_stg.sby prove progress cover
-	@for t in prove progress cover; do \
-	  test -f $(BUILD_DIR)/formal/stg_$$t/PASS || { echo "formal stg $$t did not pass"; exit 1; }; \
+	@for run in $(FORMAL_RUNS); do \
+	  name=$${run%%:*}; rest=$${run#*:}; file=$${rest%%:*}; tasks=$$(echo $${rest#*:} | tr , ' '); \
+	  sby -f --prefix $(BUILD_DIR)/formal/$$name $$file $$tasks > $(BUILD_DIR)/formal/$$name.log 2>&1; \
+	  for t in $$tasks; do \
+	    mode=$$(sed -n "s/^\($$t: \)\{0,1\}mode //p" $$file | tail -n 1); \
+	    depth=$$(sed -n "s/^\($$t: \)\{0,1\}depth //p" $$file | tail -n 1); \
+	    status=$$(head -n 1 $(BUILD_DIR)/formal/$${name}_$$t/status 2>/dev/null | cut -d ' ' -f 1); \
+	    echo "formal $$name $$t: $${status:-NO RESULT} ($$mode$${depth:+, depth $$depth})"; \
+	    test -f $(BUILD_DIR)/formal/$${name}_$$t/PASS || { echo "formal $$name $$t did not pass"; exit 1; }; \
+	  done; \
 	done
 
 clean:
