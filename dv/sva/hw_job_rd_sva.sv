@@ -43,7 +43,11 @@ module hw_job_rd_sva (
     input wire outq_push_ready,
     input wire outq_killed,
     input wire r_valid,
-    input wire r_id_ok
+    input wire r_id_ok,
+    input wire [9:0] held_valid,
+    input wire [19:0] held_slot,
+    input wire [9:0] grant,
+    input wire [3:0] rd_busy
 );
 
   localparam CLIENTS = 10;
@@ -130,8 +134,13 @@ module hw_job_rd_sva (
       assert property (@(posedge clk) disable iff (!rst_n)
         rd_req_valid[g] && !rd_req_ready[g] && !job_kill[slot] |=> ({addr, beats, slot} == request_q));
 
-      req_ready_valid :
-      assert property (@(posedge clk) disable iff (!rst_n) rd_req_ready[g] |-> rd_req_valid[g]);
+      grant_held :
+      assert property (@(posedge clk) disable iff (!rst_n) grant[g] |-> held_valid[g]);
+
+      // a held request keeps its job slot busy until it is granted
+      held_busy :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        held_valid[g] |-> rd_busy[held_slot[g*2+:2]]);
 
       // a beat of a killed slot may be withdrawn, everything else is held
       data_hold :
@@ -142,10 +151,13 @@ module hw_job_rd_sva (
       if (g == 9) begin : g_bitmap
         bitmap_open :
         assert property (@(posedge clk) disable iff (!rst_n)
-          rd_req_ready[g] |-> rd_bmi_open[slot] || job_kill[slot]);
+          grant[g] |-> rd_bmi_open[held_slot[g*2+:2]] || job_kill[held_slot[g*2+:2]]);
       end
     end
   endgenerate
+
+  grant_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(grant));
 
   data_onehot :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(rd_data_valid));
@@ -235,42 +247,46 @@ bind hw_job_rd hw_job_rd_sva u_sva (
     .m_axi_rlast(m_axi_rlast),
     .m_axi_rvalid(m_axi_rvalid),
     .m_axi_rready(m_axi_rready),
-    .lnd_alloc(rd_lnd_alloc_q),
+    .lnd_alloc(rd_lnd_alloc),
     .lnd_client({
-      rd_lnd_client_q[15],
-      rd_lnd_client_q[14],
-      rd_lnd_client_q[13],
-      rd_lnd_client_q[12],
-      rd_lnd_client_q[11],
-      rd_lnd_client_q[10],
-      rd_lnd_client_q[9],
-      rd_lnd_client_q[8],
-      rd_lnd_client_q[7],
-      rd_lnd_client_q[6],
-      rd_lnd_client_q[5],
-      rd_lnd_client_q[4],
-      rd_lnd_client_q[3],
-      rd_lnd_client_q[2],
-      rd_lnd_client_q[1],
-      rd_lnd_client_q[0]
+      u_land.rd_lnd_client_q[15],
+      u_land.rd_lnd_client_q[14],
+      u_land.rd_lnd_client_q[13],
+      u_land.rd_lnd_client_q[12],
+      u_land.rd_lnd_client_q[11],
+      u_land.rd_lnd_client_q[10],
+      u_land.rd_lnd_client_q[9],
+      u_land.rd_lnd_client_q[8],
+      u_land.rd_lnd_client_q[7],
+      u_land.rd_lnd_client_q[6],
+      u_land.rd_lnd_client_q[5],
+      u_land.rd_lnd_client_q[4],
+      u_land.rd_lnd_client_q[3],
+      u_land.rd_lnd_client_q[2],
+      u_land.rd_lnd_client_q[1],
+      u_land.rd_lnd_client_q[0]
     }),
-    .stream_held(rd_stream_held_q),
-    .engine_held(rd_engine_held_q),
-    .bitmap_held(rd_bitmap_held_q),
-    .ram_write(rd_wr_valid_q),
-    .ram_read(rd_s1_valid_q),
+    .stream_held(u_req.rd_stream_held_q),
+    .engine_held(u_req.rd_engine_held_q),
+    .bitmap_held(u_req.rd_bitmap_held_q),
+    .ram_write(u_land.rd_wr_valid_q),
+    .ram_read(u_land.rd_s1_valid_q),
     .ar_push(rd_alloc),
-    .ar_push_ready(rd_ar_fifo_ready),
-    .arr_pop(rd_arr_pop),
-    .arr_valid(rd_arr_valid),
-    .del_pop(rd_del_pop),
-    .del_valid(rd_del_valid),
-    .order_push(rd_alloc ? rd_req_grant : 10'd0),
-    .arr_push_ready(rd_arr_in_ready),
-    .del_push_ready(rd_del_in_ready),
-    .outq_push(rd_push),
-    .outq_push_ready(rd_outq_in_ready),
-    .outq_killed(rd_outq_killed),
-    .r_valid(rd_r_valid_q),
-    .r_id_ok(rd_r_id_ok)
+    .ar_push_ready(u_req.rd_ar_fifo_ready),
+    .arr_pop(u_land.rd_arr_pop),
+    .arr_valid(u_land.rd_arr_valid),
+    .del_pop(u_land.rd_del_pop),
+    .del_valid(u_land.rd_del_valid),
+    .order_push(rd_alloc ? rd_alloc_grant : 10'd0),
+    .arr_push_ready(u_land.rd_arr_in_ready),
+    .del_push_ready(u_land.rd_del_in_ready),
+    .outq_push(u_land.rd_push),
+    .outq_push_ready(u_land.rd_outq_in_ready),
+    .outq_killed(u_land.rd_outq_killed),
+    .r_valid(u_land.rd_r_valid_q),
+    .r_id_ok(u_land.rd_r_id_ok),
+    .held_valid(u_req.rd_held_valid),
+    .held_slot(u_req.rd_held_slot),
+    .grant(rd_alloc_grant),
+    .rd_busy(rd_busy)
 );
