@@ -9,13 +9,13 @@ own: depth 3
 land: mode bmc
 land: depth 12
 cover: mode cover
-cover: depth 30
+cover: depth 16
 multiclock off
 timeout 300
 
 [engines]
 own: smtbmc bitwuzla
-land: abc bmc3
+land: smtbmc yices
 cover: smtbmc bitwuzla
 
 [script]

@@ -58,6 +58,47 @@ make lint elab test formal mutants
 | `make mutants` | planted-fault runs of `dv/mutants/mutants.tsv` |
 | `make synth` | Yosys and timing at 3.0 ns through the OpenROAD flow at ASAP7 (outside CI) |
 
+## Formal proofs and planted faults
+
+`make formal` runs SymbiYosys on small configurations of the units where simulation misses
+faults most easily. Free inputs stand for the environment, and each assumption on them is
+one that the interface specification or the neighbouring unit guarantees, with its reason
+in a comment of the proof harness. Every property is also a concurrent assertion in a bound
+checker in `dv/sva`, so the top-level regression checks it in simulation too. The target
+fails on any result other than PASS and prints the mode and depth of each task.
+
+| Proof | Properties | Depth |
+| --- | --- | --- |
+| `dv/formal/stg` | staging page ownership at four pages, two engines and two jobs | unbounded (k-induction) |
+| `dv/formal/stg`, task `progress` | a head entry with lines to read issues one within 5 cycles | unbounded (k-induction) |
+| `dv/formal/job/hw_job_table.sby` | one record per accepted descriptor, in submission order, for queued, in-flight, record-time and abort-all aborts; table slots and ring entries return only at their record; a due record is issued within 6 cycles | unbounded (PDR) |
+| `dv/formal/job/hw_job_rd.sby`, task `own` | a landing slot is owned by one burst at a time and every accepted read gets one; a landing-ram read is never displaced by a write | unbounded (k-induction) |
+| `dv/formal/job/hw_job_rd.sby`, task `land` | every beat lands in its own burst's slot, leaves once and after it arrived; a slot, killed or not, is freed only when all its beats are in and, if live, delivered | bounded, @LAND@ cycles |
+| `dv/formal/inf/hw_inf_copy.sby` | a history write carries the line completed in the cycle before, within the current chunk | unbounded (k-induction) |
+
+The job table is proved with the fetch unit and the record writer as free inputs, and the
+read streamer with the stream and one engine as its requesting clients and a memory model
+that holds up to four bursts per read id.
+
+`make mutants` applies each row of `dv/mutants/mutants.tsv` to a copy of `rtl/` and runs
+the row's catching tests. A test column `proof:<name>` runs `dv/formal/mutants/<name>.sby`
+(a SymbiYosys miter of the product and the copy, reset together, outputs compared, proved
+by PDR) or `<name>.eqy` (eqy), and the row passes when the fault cannot change the
+outputs. A column `formal:<name>` runs the property proof of that name on the copy, where a
+counterexample kills the fault. M09 and M17 are the two waived survivors
+(`dv/mutants/known_survivors.txt`).
+
+| Fault | Proof | Result |
+| --- | --- | --- |
+| M20 | `hw_dec_front` miter of hw_dec_seq and hw_dec_patch, stage-one outputs compared while `op_valid_s1` is high, patch table values shared | equivalent, unbounded |
+| M21 | `hw_dec_seq` miter, stage-one outputs compared while `op_valid_s1` is high | equivalent, unbounded |
+| M22 | `hw_inf_copy` history-write property | killed |
+| M27 | eqy of hw_inf_code in its literal and distance builds | equivalent |
+
+The miters compare a stage-one field only while its valid is high, because hw_dec loads
+those fields and the patch data only into registers enabled by `op_valid_s1`. Registers
+without a reset start at zero in both copies.
+
 ## Features
 
 - AXI4-Lite registers, 16-slot on-chip descriptor ring with ring ownership up to the
