@@ -129,7 +129,7 @@ def main():
     parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
     parser.add_argument("select", nargs="*")
     args = parser.parse_args()
-    build_dir = pathlib.Path(args.build_dir)
+    build_dir = pathlib.Path(args.build_dir).resolve()
     build_dir.mkdir(parents=True, exist_ok=True)
 
     rows = load(set(args.select))
