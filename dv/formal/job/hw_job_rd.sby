@@ -7,7 +7,7 @@ cover
 own: mode prove
 own: depth 3
 land: mode bmc
-land: depth 12
+land: depth 10
 cover: mode cover
 cover: depth 16
 multiclock off

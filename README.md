@@ -73,7 +73,7 @@ fails on any result other than PASS and prints the mode and depth of each task.
 | `dv/formal/stg`, task `progress` | a head entry with lines to read issues one within 5 cycles | unbounded (k-induction) |
 | `dv/formal/job/hw_job_table.sby` | one record per accepted descriptor, in submission order, for queued, in-flight, record-time and abort-all aborts; table slots and ring entries return only at their record; a due record is issued within 6 cycles | unbounded (PDR) |
 | `dv/formal/job/hw_job_rd.sby`, task `own` | a landing slot is owned by one burst at a time and every accepted read gets one; a landing-ram read is never displaced by a write | unbounded (k-induction) |
-| `dv/formal/job/hw_job_rd.sby`, task `land` | every beat lands in its own burst's slot, leaves once and after it arrived; a slot, killed or not, is freed only when all its beats are in and, if live, delivered | bounded, @LAND@ cycles |
+| `dv/formal/job/hw_job_rd.sby`, task `land` | every beat lands in its own burst's slot, leaves once and after it arrived; a slot, killed or not, is freed only when all its beats are in and, if live, delivered | bounded, 10 cycles |
 | `dv/formal/inf/hw_inf_copy.sby` | a history write carries the line completed in the cycle before, within the current chunk | unbounded (k-induction) |
 
 The job table is proved with the fetch unit and the record writer as free inputs, and the
