@@ -79,7 +79,7 @@ formal:
 	@mkdir -p $(BUILD_DIR)/formal
 	@for run in $(FORMAL_RUNS); do \
 	  name=$${run%%:*}; rest=$${run#*:}; file=$${rest%%:*}; tasks=$$(echo $${rest#*:} | tr , ' '); \
-	  sby -f --prefix $(BUILD_DIR)/formal/$$name $$file $$tasks > $(BUILD_DIR)/formal/$$name.log 2>&1; \
+	  sby -f -j 2 --prefix $(BUILD_DIR)/formal/$$name $$file $$tasks > $(BUILD_DIR)/formal/$$name.log 2>&1; \
 	  for t in $$tasks; do \
 	    mode=$$(sed -n "s/^\($$t: \)\{0,1\}mode //p" $$file | tail -n 1); \
 	    depth=$$(sed -n "s/^\($$t: \)\{0,1\}depth //p" $$file | tail -n 1); \
