@@ -338,7 +338,7 @@ module hw_job_table_formal (
   assert property (@(posedge clk) disable iff (!rst_n)
       !rec_fire || !queued_abort_q[rec_slot] ||
       (rec_status[REC_ST_STATUS_LSB+:REC_ST_STATUS_W] == STATUS_ABORTED));
-  a_kill_retiring :
+  a_kill_doomed :
   assert property (@(posedge clk) disable iff (!rst_n)
       (job_kill & ~u_table.doomed_q) == '0);
   a_rec_after_kill :
