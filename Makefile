@@ -10,7 +10,7 @@ PARAMS = inf=$${b\#inf}; inf=$${inf%%_*}; flt=$${b\#\#*flt}; params="-GINF_ENABL
 RTL_FILES = $(shell find rtl -name '*.v' | sort)
 SVA_FILES = $(wildcard dv/sva/*.sv)
 
-.PHONY: all lint lint-verilator lint-slang lint-format elab test test-model test-unit test-top rate mutants mutants-draw synth clean
+.PHONY: all lint lint-verilator lint-slang lint-format elab test test-model test-unit test-top coverage rate mutants mutants-draw synth clean
 
 all: lint elab test
 
@@ -56,6 +56,16 @@ test-unit:
 
 test-top:
 	$(MAKE) -C dv/tb test BUILD_DIR=$(BUILD_DIR)/tb
+
+# merges the coverage that the unit and top-level runs of make test wrote, running any run without data
+coverage:
+	$(MAKE) -C dv/tb coverage-data BUILD_DIR=$(BUILD_DIR)/tb
+	$(MAKE) -C dv/unit/stg coverage-data BUILD_DIR=$(BUILD_DIR)/unit_stg
+	$(MAKE) -C dv/unit/hdr coverage-data BUILD_DIR=$(BUILD_DIR)/unit_hdr
+	$(MAKE) -C dv/unit/inf coverage-data BUILD_DIR=$(BUILD_DIR)/unit_inf
+	$(PYTHON) dv/coverage/report.py --out $(BUILD_DIR)/coverage $(BUILD_DIR)/tb/coverage_files.txt \
+	  $(BUILD_DIR)/unit_stg/coverage_files.txt $(BUILD_DIR)/unit_hdr/coverage_files.txt \
+	  $(BUILD_DIR)/unit_inf/coverage_files.txt
 
 rate:
 	$(MAKE) -C dv/tb rate BUILD_DIR=$(BUILD_DIR)/tb_rate

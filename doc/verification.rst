@@ -109,3 +109,33 @@ Cover points
      - hw_hdr unit test and rate runs
    * - read and write outstanding limits reached
      - rate runs with 150-cycle latency
+
+The cover points are named cover properties in the bound checkers ``dv/sva/*_cover.sv``.
+The run type, width code and signedness points are taken on the header that the run parser
+accepts, and the short-repeat points on the value size. The error-code points count the
+unit error ports (hw_inf, hw_stg, hw_hdr) and the error code of every record with status
+error. The staging points recompute each word's syndrome at the bank read, so a single flip
+in a data bit, a single flip in a check bit and a double flip are told apart for each of
+the 16 word positions. The outstanding limits are counted at the memory port.
+
+Coverage
+--------
+
+The top-level and unit simulators are built with Verilator line and user coverage, so every
+run of ``make test`` leaves a ``coverage.dat`` in its run folder. ``make coverage`` collects
+those files from the regression in all four builds and from the three unit testbenches,
+runs any test whose file is missing, merges them with ``verilator_coverage`` and prints the
+line and branch figures of ``rtl/`` for each unit. A unit is the folder under ``rtl/`` and
+the top is ``rtl/hw_orc.v``, so split or added files are counted with their folder. A
+line is hit when any point on it is hit. A branch is one arm of an ``if``, ``case`` or
+``?:``. Every cover property is printed with its hit count.
+
+The target fails when a figure of any unit is below 90%, when a cover property was never
+hit, when an expected coverage file is missing or a line of it cannot be parsed, and when
+an exclusion matches nothing. The merged data, annotated sources and a list of the missed
+lines and branches are written to ``build/coverage``. ``make rate`` and the planted-fault
+runs build their simulators without coverage.
+
+Exclusions are listed one per line with their reason in ``dv/coverage/exclusions.txt``.
+The behavioural models of the ASAP7 RAM macros in ``rtl/lib/macros`` are excluded,
+because they stand in for hard macros and are not part of the design.

@@ -10,6 +10,8 @@ override RTL_DIR := $(abspath $(RTL_DIR))
 override SVA_DIR := $(abspath $(SVA_DIR))
 INF_ENABLE ?= 1
 FLT_ENABLE ?= 1
+# line, branch and cover-property counts; every test run writes coverage.dat in its run folder
+COVERAGE ?= 1
 
 TEST_MODULES ?= test_build test_regs test_stream test_values test_patched test_filter test_output test_jobs \
   test_abort test_random test_patched_base test_filter_modes test_inflate test_ecc test_abort_all
@@ -32,7 +34,11 @@ ifeq ($(VARIANT),none)
   VARIANT_INF = 0
   VARIANT_FLT = 0
 endif
-SIM_DIR = $(BUILD_DIR)/sim_$(VARIANT)
+ifeq ($(COVERAGE),1)
+  SIM_DIR = $(BUILD_DIR)/sim_$(VARIANT)
+else
+  SIM_DIR = $(BUILD_DIR)/sim_$(VARIANT)_plain
+endif
 
 ifeq ($(ORC_SIM),1)
 
@@ -52,6 +58,9 @@ COMPILE_ARGS += -F $(RTL_DIR)/hw_orc.f
 COMPILE_ARGS += -GINF_ENABLE=$(VARIANT_INF) -GFLT_ENABLE=$(VARIANT_FLT)
 COMPILE_ARGS += --assert --x-initial unique --x-assign unique
 COMPILE_ARGS += $(TB_DIR)/checkers.vlt
+ifeq ($(COVERAGE),1)
+  COMPILE_ARGS += --coverage-line --coverage-user
+endif
 BUILD_ARGS += OPT_FAST=-O2 OPT_SLOW=-O1
 export ORC_INF_ENABLE = $(VARIANT_INF)
 export ORC_FLT_ENABLE = $(VARIANT_FLT)
@@ -73,9 +82,15 @@ NONE_TESTS := $(call list_tests,test_build) test_stream.test_doc_chunk_headers t
   test_abort.test_reset_mid_traffic
 RATE_TESTS := $(call list_tests,$(RATE_MODULE)) test_abort_all.test_abort_all_idle_rate \
   test_abort_all.test_recovery_rate
-SUB = $(MAKE) --no-print-directory -f $(TB_DIR)/Makefile ORC_SIM=1 BUILD_DIR=$(BUILD_DIR) RTL_DIR=$(RTL_DIR)
+SUB = $(MAKE) --no-print-directory -f $(TB_DIR)/Makefile ORC_SIM=1 BUILD_DIR=$(BUILD_DIR) RTL_DIR=$(RTL_DIR) \
+  COVERAGE=$(COVERAGE)
+COVERAGE_RUNS = $(addprefix main.,$(MAIN_TESTS)) $(addprefix noflt.,$(NOFLT_TESTS)) \
+  $(addprefix noinf.,$(NOINF_TESTS)) $(addprefix none.,$(NONE_TESTS))
 
-.PHONY: test rate build build-main build-noflt build-noinf build-none mutant-build mutant-run clean
+.PHONY: test rate build build-main build-noflt build-noinf build-none mutant-build mutant-run coverage-data clean
+
+# rate figures and planted-fault runs need no coverage and run faster without it
+rate mutant-build mutant-run: COVERAGE = 0
 
 test: build
 	@rm -rf $(BUILD_DIR)/results && mkdir -p $(BUILD_DIR)/results
@@ -113,7 +128,7 @@ run-%:
 	module=$${name%%.*}; test=$${name#*.}; \
 	seed=$$(( $$(printf '%s' "$$name" | cksum | cut -d' ' -f1) % 1000000 + 1 )); \
 	mkdir -p $(BUILD_DIR)/run/$$variant.$$name; \
-	rm -f $(BUILD_DIR)/results/$$variant.$$name.xml; \
+	rm -f $(BUILD_DIR)/results/$$variant.$$name.xml $(BUILD_DIR)/run/$$variant.$$name/coverage.dat; \
 	cd $(BUILD_DIR)/run/$$variant.$$name && \
 	$(SUB) ORC_RUN=1 VARIANT=$$variant COCOTB_TEST_MODULES=$$module COCOTB_TEST_FILTER='^'"$$module.$$test"'$$$$'  \
 	  COCOTB_RESULTS_FILE=$(BUILD_DIR)/results/$$variant.$$name.xml COCOTB_RANDOM_SEED=$$seed \
@@ -135,6 +150,20 @@ mutant-run:
 	mkdir -p $(BUILD_DIR)/results; \
 	$(MAKE) --no-print-directory run-noinf+$$name; \
 	$(PYTHON) $(TB_DIR)/summary.py $(BUILD_DIR)/results noinf.$$name
+
+# coverage of every regression run as the last test run left it; runs whose data is missing are run here
+coverage_missing = $(foreach r,$(COVERAGE_RUNS),$(if $(wildcard $(BUILD_DIR)/run/$(r)/coverage.dat),,$(r)))
+run_target = run-$(firstword $(subst ., ,$(1)))+$(patsubst $(firstword $(subst ., ,$(1))).%,%,$(1))
+
+coverage-data:
+	@missing="$(coverage_missing)"; \
+	if [ -n "$$missing" ]; then \
+	  echo "coverage: running $(words $(coverage_missing)) tests without data"; \
+	  mkdir -p $(BUILD_DIR)/results; \
+	  $(MAKE) --no-print-directory -j$(JOBS) $(addprefix build-,$(sort $(foreach r,$(coverage_missing),$(firstword $(subst ., ,$(r)))))) && \
+	  $(MAKE) --no-print-directory -k -j$(JOBS) $(foreach r,$(coverage_missing),$(call run_target,$(r))) || true; \
+	fi
+	@printf '%s\n' $(addsuffix /coverage.dat,$(addprefix $(BUILD_DIR)/run/,$(COVERAGE_RUNS))) > $(BUILD_DIR)/coverage_files.txt
 
 clean:
 	rm -rf $(BUILD_DIR)

@@ -4,7 +4,13 @@ RTL_DIR ?= $(abspath $(UNIT_DIR)/../../../rtl)
 SVA_DIR ?= $(abspath $(UNIT_DIR)/../../sva)
 PYTHON ?= python3
 
-SIM_DIR = $(BUILD_DIR)/sim
+# line, branch and cover-property counts, written by every test run
+COVERAGE ?= 1
+ifeq ($(COVERAGE),1)
+  SIM_DIR = $(BUILD_DIR)/sim
+else
+  SIM_DIR = $(BUILD_DIR)/sim_plain
+endif
 RESULTS = $(BUILD_DIR)/results.xml
 
 ifeq ($(HDR_SIM),1)
@@ -15,11 +21,15 @@ COCOTB_TOPLEVEL = hw_hdr
 COCOTB_TEST_MODULES = test_hdr
 SIM_BUILD = $(SIM_DIR)
 VERILOG_SOURCES = $(wildcard $(RTL_DIR)/lib/*.v) $(addprefix $(RTL_DIR)/hdr/,$(shell cat $(RTL_DIR)/hdr/hw_hdr.f))
-VERILOG_SOURCES += $(SVA_DIR)/hw_hdr_sva.sv
-CUSTOM_COMPILE_DEPS = $(shell find $(RTL_DIR)/hdr $(RTL_DIR)/lib $(RTL_DIR)/include -type f) $(SVA_DIR)/hw_hdr_sva.sv
+VERILOG_SOURCES += $(SVA_DIR)/hw_hdr_sva.sv $(SVA_DIR)/hw_error_cover.sv $(SVA_DIR)/hw_hdr_cover.sv
+CUSTOM_COMPILE_DEPS = $(shell find $(RTL_DIR)/hdr $(RTL_DIR)/lib $(RTL_DIR)/include -type f) $(SVA_DIR)/hw_hdr_sva.sv \
+  $(SVA_DIR)/hw_error_cover.sv $(SVA_DIR)/hw_hdr_cover.sv
 COMPILE_ARGS += -I$(RTL_DIR)/include
 # lint runs separately with -Wall, so warnings must not stop a simulation build
 COMPILE_ARGS += --assert --x-initial unique --x-assign unique -Wno-fatal
+ifeq ($(COVERAGE),1)
+  COMPILE_ARGS += --coverage-line --coverage-user
+endif
 BUILD_ARGS += OPT_FAST=-O2 OPT_SLOW=-O1
 export PYTHONPATH := $(UNIT_DIR):$(PYTHONPATH)
 export PYTHONDONTWRITEBYTECODE = 1
@@ -30,7 +40,8 @@ sim-build: $(SIM_BUILD)/Vtop
 
 else
 
-SUB = $(MAKE) --no-print-directory -f $(UNIT_DIR)/Makefile HDR_SIM=1 BUILD_DIR=$(BUILD_DIR) RTL_DIR=$(RTL_DIR) SVA_DIR=$(SVA_DIR)
+SUB = $(MAKE) --no-print-directory -f $(UNIT_DIR)/Makefile HDR_SIM=1 BUILD_DIR=$(BUILD_DIR) RTL_DIR=$(RTL_DIR) SVA_DIR=$(SVA_DIR) \
+  COVERAGE=$(COVERAGE)
 
 # a results file with no test case, or any failure or error, fails the target
 check_results = $(PYTHON) -c 'import sys, xml.etree.ElementTree as T; \
@@ -40,14 +51,16 @@ bad = [c.get("name") for c in cases if c.find("failure") is not None or c.find("
 print("%d passed, %d failed" % (len(cases) - len(bad), len(bad))); \
 sys.exit(1 if bad or not cases else 0)'
 
-.PHONY: test build mutant-build mutant-run clean
+.PHONY: test build mutant-build mutant-run coverage-data clean
+
+mutant-build mutant-run: COVERAGE = 0
 
 build:
 	@mkdir -p $(BUILD_DIR)
 	@$(SUB) sim-build
 
 test: build
-	@rm -f $(RESULTS)
+	@rm -f $(RESULTS) $(BUILD_DIR)/coverage.dat
 	@cd $(BUILD_DIR) && $(SUB) COCOTB_RESULTS_FILE=$(RESULTS) > $(BUILD_DIR)/test.log 2>&1 || true
 	@grep -E '^\s*[0-9.]+ns (INFO|WARNING|ERROR).*(PASS|FAIL|RATE|COVER)' $(BUILD_DIR)/test.log || true
 	@test -f $(RESULTS) || { echo "no results file, see $(BUILD_DIR)/test.log"; exit 1; }
@@ -60,6 +73,12 @@ mutant-run:
 	@cd $(BUILD_DIR) && $(SUB) COCOTB_RESULTS_FILE=$(RESULTS) COCOTB_TEST_FILTER="$(MUTANT_TEST)$$" > $(BUILD_DIR)/mutant.log 2>&1 || true
 	@test -f $(RESULTS) || { echo "no results file, see $(BUILD_DIR)/mutant.log"; exit 1; }
 	@$(check_results) $(RESULTS)
+
+# coverage of the last test run, running the tests when it has no data
+coverage-data:
+	@$(if $(wildcard $(BUILD_DIR)/coverage.dat),true,$(MAKE) --no-print-directory -f $(UNIT_DIR)/Makefile \
+		BUILD_DIR=$(BUILD_DIR) RTL_DIR=$(RTL_DIR) SVA_DIR=$(SVA_DIR) test || true)
+	@printf '%s\n' $(BUILD_DIR)/coverage.dat > $(BUILD_DIR)/coverage_files.txt
 
 clean:
 	rm -rf $(BUILD_DIR)

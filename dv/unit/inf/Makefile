@@ -6,7 +6,13 @@ SVA_DIR ?= $(REPO_DIR)/dv/sva
 PYTHON ?= python3
 SEED ?= 1
 
-SIM_DIR = $(BUILD_DIR)/sim
+# line, branch and cover-property counts, written by every test run
+COVERAGE ?= 1
+ifeq ($(COVERAGE),1)
+  SIM_DIR = $(BUILD_DIR)/sim
+else
+  SIM_DIR = $(BUILD_DIR)/sim_plain
+endif
 RUN_DIR = $(BUILD_DIR)/run
 GROUPS = stream engine fuzz error kill
 
@@ -21,10 +27,14 @@ SIM_BUILD = $(SIM_DIR)
 # one module per file, so every file of the unit and the library is read
 VERILOG_SOURCES = $(wildcard $(RTL_DIR)/lib/*.v) $(wildcard $(RTL_DIR)/inf/*.v)
 VERILOG_SOURCES += $(wildcard $(SVA_DIR)/hw_inf_sva.sv)
+VERILOG_SOURCES += $(SVA_DIR)/hw_error_cover.sv $(SVA_DIR)/hw_inf_cover.sv
 CUSTOM_COMPILE_DEPS = $(shell find $(RTL_DIR)/inf $(RTL_DIR)/lib $(RTL_DIR)/include -type f)
 COMPILE_ARGS += -I$(RTL_DIR)/include -I$(RTL_DIR)/inf
 # lint runs separately with -Wall, so warnings must not stop a simulation build
 COMPILE_ARGS += --assert --x-initial unique --x-assign unique -Wno-fatal -Wno-lint -Wno-style
+ifeq ($(COVERAGE),1)
+  COMPILE_ARGS += --coverage-line --coverage-user
+endif
 BUILD_ARGS += OPT_FAST=-O2 OPT_SLOW=-O1 -j$(shell nproc)
 SIM_ARGS += +verilator+rand+reset+2 +verilator+seed+$(SEED)
 
@@ -39,14 +49,16 @@ sim-build: $(SIM_BUILD)/Vtop
 else
 
 SUB = $(MAKE) --no-print-directory -f $(UNIT_DIR)/Makefile INF_SIM=1 BUILD_DIR=$(BUILD_DIR) RTL_DIR=$(RTL_DIR) \
-	SVA_DIR=$(SVA_DIR) SEED=$(SEED)
+	SVA_DIR=$(SVA_DIR) SEED=$(SEED) COVERAGE=$(COVERAGE)
 
 # runs use the model made by the build target as it is, because parallel runs that each
 # rebuilt it after a source change would write into one folder at once
 RUN = $(SUB) -o $(SIM_DIR)/Vtop -o $(SIM_DIR)/Vtop.mk
 SUMMARY = $(PYTHON) $(UNIT_DIR)/summary.py
 
-.PHONY: test rate build mutant-build mutant-run clean
+.PHONY: test rate build mutant-build mutant-run coverage-data clean
+
+rate mutant-build mutant-run: COVERAGE = 0
 
 build:
 	@mkdir -p $(BUILD_DIR)
@@ -56,7 +68,8 @@ build:
 test: build
 	@rm -rf $(RUN_DIR)
 	@$(MAKE) --no-print-directory -f $(UNIT_DIR)/Makefile -j$(words $(GROUPS)) \
-		BUILD_DIR=$(BUILD_DIR) RTL_DIR=$(RTL_DIR) SVA_DIR=$(SVA_DIR) SEED=$(SEED) $(addprefix group-,$(GROUPS))
+		BUILD_DIR=$(BUILD_DIR) RTL_DIR=$(RTL_DIR) SVA_DIR=$(SVA_DIR) SEED=$(SEED) COVERAGE=$(COVERAGE) \
+		$(addprefix group-,$(GROUPS))
 	@$(SUMMARY) $(UNIT_DIR)/test_inf.py $(RUN_DIR) $(GROUPS)
 
 group-%:
@@ -81,6 +94,12 @@ mutant-run:
 	@cd $(RUN_DIR)/mutant && $(RUN) COCOTB_RESULTS_FILE=$(RUN_DIR)/mutant/results.xml \
 		COCOTB_TEST_FILTER="test_inf.$(MUTANT_TEST)$$" > $(RUN_DIR)/mutant/test.log 2>&1 || true
 	@$(SUMMARY) --only $(MUTANT_TEST) $(UNIT_DIR)/test_inf.py $(RUN_DIR) mutant
+
+# coverage of the last test run, running the tests when a group has no data
+coverage-data:
+	@$(if $(strip $(foreach g,$(GROUPS),$(if $(wildcard $(RUN_DIR)/$(g)/coverage.dat),,$(g)))),$(MAKE) --no-print-directory -f $(UNIT_DIR)/Makefile \
+		BUILD_DIR=$(BUILD_DIR) RTL_DIR=$(RTL_DIR) SVA_DIR=$(SVA_DIR) SEED=$(SEED) test || true,true)
+	@printf '%s\n' $(foreach g,$(GROUPS),$(RUN_DIR)/$(g)/coverage.dat) > $(BUILD_DIR)/coverage_files.txt
 
 clean:
 	rm -rf $(BUILD_DIR)
