@@ -1,0 +1,59 @@
+import cocotb
+from cocotb.triggers import RisingEdge
+from orcmodel import Err, chunks
+
+import orc_env as orc
+from orc_env import CODEC_ZLIB
+from orc_stim import direct_stream
+
+READS_MAX = 16
+WRITES_MAX = 8
+
+
+def expect_code(job, code):
+    assert job.expected.record.code == code, \
+        f"model gives {job.expected.outcomes} for '{job.label}', the test meant {code.name}"
+
+
+async def count_outstanding(dut, peak):
+    reads = writes = 0
+    while True:
+        await RisingEdge(dut.clk)
+        if dut.m_axi_arvalid.value == 1 and dut.m_axi_arready.value == 1:
+            reads += 1
+        if dut.m_axi_rvalid.value == 1 and dut.m_axi_rready.value == 1 and dut.m_axi_rlast.value == 1:
+            reads -= 1
+        if dut.m_axi_awvalid.value == 1 and dut.m_axi_awready.value == 1:
+            writes += 1
+        if dut.m_axi_bvalid.value == 1 and dut.m_axi_bready.value == 1:
+            writes -= 1
+        peak["reads"] = max(peak["reads"], reads)
+        peak["writes"] = max(peak["writes"], writes)
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def test_outstanding_limits(dut):
+    """eight engines on slow reads and slow write responses fill both outstanding limits and go no further"""
+    env = await orc.make_env(dut, "test_outstanding_limits", enable=False)
+    assert env.inf_enable, "the read limit needs the engines of an INF_ENABLE = 1 build"
+    env.mem.set_latency(read=400, write=600)
+    # random 64-bit values barely compress, so every engine keeps fetching
+    data, values = direct_stream(env.rng, 30000, 64)
+    plan = [(16000, chunks.ZLIB)] * (len(data) // 16000) + [(len(data) % 16000, chunks.ZLIB)]
+    jobs = [env.job(chunks.frame(data, plan), len(values), width=64, codec=CODEC_ZLIB, label="engines")]
+    stream, values = direct_stream(env.rng, 12000, 64)
+    jobs.append(env.job(stream, len(values), width=64, label="long direct"))
+    peak = {"reads": 0, "writes": 0}
+    counter = cocotb.start_soon(count_outstanding(dut, peak))
+    await env.submit_all(jobs)
+    await env.enable()
+    for job in jobs:
+        await env.wait_job(job, cycles=2_000_000)
+        env.check(job)
+        expect_code(job, Err.NONE)
+    counter.cancel()
+    dut._log.info(f"COVER outstanding reads {peak['reads']}, writes {peak['writes']}")
+    assert peak["reads"] <= READS_MAX and peak["writes"] <= WRITES_MAX, f"limits passed: {peak}"
+    assert peak["reads"] == READS_MAX, f"read limit not reached: {peak['reads']} outstanding at most"
+    assert peak["writes"] == WRITES_MAX, f"write limit not reached: {peak['writes']} outstanding at most"
+    await env.finish()

@@ -45,7 +45,7 @@ cocotb 2.1 and cocotbext-axi 0.1.28, and SymbiYosys. `.ci/run` installs the Pyth
 packages and runs the test command:
 
 ```
-make lint elab test formal mutants
+make lint elab test coverage formal mutants
 ```
 
 | Target | What it does |
@@ -53,6 +53,7 @@ make lint elab test formal mutants
 | `make lint` | Verilator `-Wall` and slang on each shipped build, Verible format check |
 | `make elab` | Yosys elaboration of each build, no latch, loop, undriven or multiply driven net |
 | `make test` | model self-tests, unit testbenches (hw_stg, hw_hdr, hw_inf), top-level cocotb regression in four builds |
+| `make coverage` | line and branch coverage of `rtl/` per unit and the test plan's cover points, merged from the runs of `make test` (at least 90% in every figure, every cover point hit) |
 | `make formal` | SymbiYosys proof of staging page ownership at four pages, two engines, two jobs |
 | `make rate` | decoder, recovery and abort-all figures under the target conditions |
 | `make mutants` | planted-fault runs of `dv/mutants/mutants.tsv` |
