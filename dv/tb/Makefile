@@ -11,7 +11,7 @@ override SVA_DIR := $(abspath $(SVA_DIR))
 INF_ENABLE ?= 1
 FLT_ENABLE ?= 1
 # line, branch and cover-property counts; every test run writes coverage.dat in its run folder
-COVERAGE ?= 1
+RTL_COVERAGE ?= 1
 
 TEST_MODULES ?= test_build test_regs test_stream test_values test_patched test_filter test_output test_jobs \
   test_abort test_random test_patched_base test_filter_modes test_inflate test_ecc test_abort_all test_coverage
@@ -34,7 +34,7 @@ ifeq ($(VARIANT),none)
   VARIANT_INF = 0
   VARIANT_FLT = 0
 endif
-ifeq ($(COVERAGE),1)
+ifeq ($(RTL_COVERAGE),1)
   SIM_DIR = $(BUILD_DIR)/sim_$(VARIANT)
 else
   SIM_DIR = $(BUILD_DIR)/sim_$(VARIANT)_plain
@@ -58,7 +58,7 @@ COMPILE_ARGS += -F $(RTL_DIR)/hw_orc.f
 COMPILE_ARGS += -GINF_ENABLE=$(VARIANT_INF) -GFLT_ENABLE=$(VARIANT_FLT)
 COMPILE_ARGS += --assert --x-initial unique --x-assign unique
 COMPILE_ARGS += $(TB_DIR)/checkers.vlt
-ifeq ($(COVERAGE),1)
+ifeq ($(RTL_COVERAGE),1)
   COMPILE_ARGS += --coverage-line --coverage-user
 endif
 BUILD_ARGS += OPT_FAST=-O2 OPT_SLOW=-O1
@@ -83,14 +83,14 @@ NONE_TESTS := $(call list_tests,test_build) test_stream.test_doc_chunk_headers t
 RATE_TESTS := $(call list_tests,$(RATE_MODULE)) test_abort_all.test_abort_all_idle_rate \
   test_abort_all.test_recovery_rate
 SUB = $(MAKE) --no-print-directory -f $(TB_DIR)/Makefile ORC_SIM=1 BUILD_DIR=$(BUILD_DIR) RTL_DIR=$(RTL_DIR) \
-  COVERAGE=$(COVERAGE)
+  RTL_COVERAGE=$(RTL_COVERAGE)
 COVERAGE_RUNS = $(addprefix main.,$(MAIN_TESTS)) $(addprefix noflt.,$(NOFLT_TESTS)) \
   $(addprefix noinf.,$(NOINF_TESTS)) $(addprefix none.,$(NONE_TESTS))
 
 .PHONY: test rate build build-main build-noflt build-noinf build-none mutant-build mutant-run coverage-data clean
 
 # rate figures and planted-fault runs need no coverage and run faster without it
-rate mutant-build mutant-run: COVERAGE = 0
+rate mutant-build mutant-run: RTL_COVERAGE = 0
 
 test: build
 	@rm -rf $(BUILD_DIR)/results && mkdir -p $(BUILD_DIR)/results

@@ -36,11 +36,16 @@ async def test_outstanding_limits(dut):
     """eight engines on slow reads and slow write responses fill both outstanding limits and go no further"""
     env = await orc.make_env(dut, "test_outstanding_limits", enable=False)
     assert env.inf_enable, "the read limit needs the engines of an INF_ENABLE = 1 build"
+    assert env.flt_enable, "the read limit needs the bitmap reader of an FLT_ENABLE = 1 build"
     env.mem.set_latency(read=400, write=600)
+    # one landing slot is kept for the bitmap reader, so the limit needs a bitmap job still decoding
+    # while the engines of the next job fetch
+    stream, values = direct_stream(env.rng, 100000, 8)
+    jobs = [env.job(stream, len(values), width=8, mode=2, label="bitmap in")]
     # random 64-bit values barely compress, so every engine keeps fetching
     data, values = direct_stream(env.rng, 30000, 64)
     plan = [(16000, chunks.ZLIB)] * (len(data) // 16000) + [(len(data) % 16000, chunks.ZLIB)]
-    jobs = [env.job(chunks.frame(data, plan), len(values), width=64, codec=CODEC_ZLIB, label="engines")]
+    jobs.append(env.job(chunks.frame(data, plan), len(values), width=64, codec=CODEC_ZLIB, label="engines"))
     stream, values = direct_stream(env.rng, 12000, 64)
     jobs.append(env.job(stream, len(values), width=64, label="long direct"))
     peak = {"reads": 0, "writes": 0}

@@ -5,8 +5,8 @@ SVA_DIR ?= $(abspath $(UNIT_DIR)/../../sva)
 PYTHON ?= python3
 
 # line, branch and cover-property counts, written by every test run
-COVERAGE ?= 1
-ifeq ($(COVERAGE),1)
+RTL_COVERAGE ?= 1
+ifeq ($(RTL_COVERAGE),1)
   SIM_DIR = $(BUILD_DIR)/sim
 else
   SIM_DIR = $(BUILD_DIR)/sim_plain
@@ -27,7 +27,7 @@ CUSTOM_COMPILE_DEPS = $(shell find $(RTL_DIR)/hdr $(RTL_DIR)/lib $(RTL_DIR)/incl
 COMPILE_ARGS += -I$(RTL_DIR)/include
 # lint runs separately with -Wall, so warnings must not stop a simulation build
 COMPILE_ARGS += --assert --x-initial unique --x-assign unique -Wno-fatal
-ifeq ($(COVERAGE),1)
+ifeq ($(RTL_COVERAGE),1)
   COMPILE_ARGS += --coverage-line --coverage-user
 endif
 BUILD_ARGS += OPT_FAST=-O2 OPT_SLOW=-O1
@@ -41,7 +41,7 @@ sim-build: $(SIM_BUILD)/Vtop
 else
 
 SUB = $(MAKE) --no-print-directory -f $(UNIT_DIR)/Makefile HDR_SIM=1 BUILD_DIR=$(BUILD_DIR) RTL_DIR=$(RTL_DIR) SVA_DIR=$(SVA_DIR) \
-  COVERAGE=$(COVERAGE)
+  RTL_COVERAGE=$(RTL_COVERAGE)
 
 # a results file with no test case, or any failure or error, fails the target
 check_results = $(PYTHON) -c 'import sys, xml.etree.ElementTree as T; \
@@ -53,7 +53,7 @@ sys.exit(1 if bad or not cases else 0)'
 
 .PHONY: test build mutant-build mutant-run coverage-data clean
 
-mutant-build mutant-run: COVERAGE = 0
+mutant-build mutant-run: RTL_COVERAGE = 0
 
 build:
 	@mkdir -p $(BUILD_DIR)

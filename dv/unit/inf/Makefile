@@ -7,8 +7,8 @@ PYTHON ?= python3
 SEED ?= 1
 
 # line, branch and cover-property counts, written by every test run
-COVERAGE ?= 1
-ifeq ($(COVERAGE),1)
+RTL_COVERAGE ?= 1
+ifeq ($(RTL_COVERAGE),1)
   SIM_DIR = $(BUILD_DIR)/sim
 else
   SIM_DIR = $(BUILD_DIR)/sim_plain
@@ -32,7 +32,7 @@ CUSTOM_COMPILE_DEPS = $(shell find $(RTL_DIR)/inf $(RTL_DIR)/lib $(RTL_DIR)/incl
 COMPILE_ARGS += -I$(RTL_DIR)/include -I$(RTL_DIR)/inf
 # lint runs separately with -Wall, so warnings must not stop a simulation build
 COMPILE_ARGS += --assert --x-initial unique --x-assign unique -Wno-fatal -Wno-lint -Wno-style
-ifeq ($(COVERAGE),1)
+ifeq ($(RTL_COVERAGE),1)
   COMPILE_ARGS += --coverage-line --coverage-user
 endif
 BUILD_ARGS += OPT_FAST=-O2 OPT_SLOW=-O1 -j$(shell nproc)
@@ -49,7 +49,7 @@ sim-build: $(SIM_BUILD)/Vtop
 else
 
 SUB = $(MAKE) --no-print-directory -f $(UNIT_DIR)/Makefile INF_SIM=1 BUILD_DIR=$(BUILD_DIR) RTL_DIR=$(RTL_DIR) \
-	SVA_DIR=$(SVA_DIR) SEED=$(SEED) COVERAGE=$(COVERAGE)
+	SVA_DIR=$(SVA_DIR) SEED=$(SEED) RTL_COVERAGE=$(RTL_COVERAGE)
 
 # runs use the model made by the build target as it is, because parallel runs that each
 # rebuilt it after a source change would write into one folder at once
@@ -58,7 +58,7 @@ SUMMARY = $(PYTHON) $(UNIT_DIR)/summary.py
 
 .PHONY: test rate build mutant-build mutant-run coverage-data clean
 
-rate mutant-build mutant-run: COVERAGE = 0
+rate mutant-build mutant-run: RTL_COVERAGE = 0
 
 build:
 	@mkdir -p $(BUILD_DIR)
@@ -68,7 +68,7 @@ build:
 test: build
 	@rm -rf $(RUN_DIR)
 	@$(MAKE) --no-print-directory -f $(UNIT_DIR)/Makefile -j$(words $(GROUPS)) \
-		BUILD_DIR=$(BUILD_DIR) RTL_DIR=$(RTL_DIR) SVA_DIR=$(SVA_DIR) SEED=$(SEED) COVERAGE=$(COVERAGE) \
+		BUILD_DIR=$(BUILD_DIR) RTL_DIR=$(RTL_DIR) SVA_DIR=$(SVA_DIR) SEED=$(SEED) RTL_COVERAGE=$(RTL_COVERAGE) \
 		$(addprefix group-,$(GROUPS))
 	@$(SUMMARY) $(UNIT_DIR)/test_inf.py $(RUN_DIR) $(GROUPS)
 
