@@ -269,7 +269,7 @@ bind hw_hdr_parse hw_hdr_parse_cover u_cover (
     .repeat_take(cmd_push && (state_q == ST_HEADER) && (win_count != 8'd0) && (head_type == RUN_SHORT_REPEAT)),
     .head_type  (head_type),
     .head_code  (head_code),
-    .repeat_size(repeat_size),
+    .repeat_size(3'(repeat_need - 8'd2)),
     .signed_job (signed_job)
 );
 

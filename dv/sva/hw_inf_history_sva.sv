@@ -1,4 +1,4 @@
-module hw_inf_copy_sva (
+module hw_inf_history_sva (
     input wire clk,
     input wire rst_n,
     input wire cp_flush,
@@ -16,7 +16,7 @@ module hw_inf_copy_sva (
 
 endmodule
 
-bind hw_inf_copy hw_inf_copy_sva u_copy_sva (
+bind hw_inf_copy hw_inf_history_sva u_history_sva (
     .clk          (clk),
     .rst_n        (rst_n),
     .cp_flush     (cp_flush),
