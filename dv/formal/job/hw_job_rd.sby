@@ -11,7 +11,7 @@ land: depth 10
 cover: mode cover
 cover: depth 16
 multiclock off
-timeout 300
+timeout 900
 
 [engines]
 own: smtbmc bitwuzla

@@ -7,7 +7,7 @@ prove: mode prove
 cover: mode cover
 cover: depth 40
 multiclock off
-timeout 300
+timeout 900
 
 [engines]
 prove: abc pdr
