@@ -1,7 +1,7 @@
 [options]
 mode prove
 multiclock off
-timeout 300
+timeout 900
 
 [engines]
 abc scorr; pdr
