@@ -38,6 +38,9 @@ Make targets
      - decoder throughput under the target conditions, one line per figure
    * - ``make mutants``
      - the planted-fault table ``dv/mutants/mutants.tsv`` against its catching tests
+   * - ``make coverage``
+     - line and branch coverage per unit and the cover points, merged from the runs of
+       ``make test``
 
 Test plan
 ---------
@@ -108,7 +111,8 @@ Cover points
    * - run buffer both halves full
      - hw_hdr unit test and rate runs
    * - read and write outstanding limits reached
-     - rate runs with 150-cycle latency
+     - outstanding-limits test (400-cycle reads, 600-cycle write responses, a bitmap job
+       beside eight engines)
 
 The cover points are named cover properties in the bound checkers ``dv/sva/*_cover.sv``.
 The run type, width code and signedness points are taken on the header that the run parser

@@ -197,6 +197,8 @@ def main():
     units = [u for u in UNIT_ORDER if u in lines_total] + sorted(u for u in lines_total if u not in UNIT_ORDER)
     print(f"{'unit':<8} {'lines':>15} {'':>7} {'branches':>15} {'':>7}")
     for unit in units + ["total"]:
+        if unit == "total" and "top" not in lines_total:
+            print(f"{'top':<8} {'no statement or branch to count':>39}")
         if unit == "total":
             lh, lt = sum(lines_hit.values()), sum(lines_total.values())
             bh, bt = sum(branches_hit.values()), sum(branches_total.values())

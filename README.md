@@ -101,6 +101,32 @@ Cycle counts come from simulation with the memory model at 150 cycles of read la
 | one inflate engine at 3.0 ns, slow corner | slack >= 0 | met, worst path +681 ps | `make -C syn unit TOP=hw_inf_engine` |
 | full design at 3.0 ns, slow corner, logic paths | slack >= 0 | met, worst +780 ps (reset-wiring miss fixed, not re-run) | `make synth` |
 
+## Coverage
+
+Line and branch coverage of `rtl/` from the merge and report step of `make coverage`
+(`dv/coverage/report.py`), over the 78 runs of the main build, the 6 runs of the build
+without inflate and the three unit testbenches. The builds without the filter and without
+both were not run for these figures. A branch is one arm of an `if`, `case` or `?:`.
+
+| Unit | Lines | Branches |
+| --- | --- | --- |
+| hw_job | 380 / 381 (99.7%) | 398 / 401 (99.3%) |
+| hw_chk | 171 / 175 (97.7%) | 215 / 220 (97.7%) |
+| hw_inf | 553 / 557 (99.3%) | 524 / 528 (99.2%) |
+| hw_stg | 110 / 110 (100%) | 158 / 158 (100%) |
+| hw_hdr | 281 / 297 (94.6%) | 257 / 265 (97.0%) |
+| hw_dec | 76 / 76 (100%) | 108 / 108 (100%) |
+| hw_flt | 233 / 238 (97.9%) | 187 / 192 (97.4%) |
+| lib | 16 / 16 (100%) | 23 / 23 (100%) |
+| top | no statement to count | no branch to count |
+| total | 1,820 / 1,850 (98.4%) | 1,870 / 1,895 (98.7%) |
+
+All 205 cover properties of the test plan were hit. The fewest hits are 1 (24 of the
+staging flip points, which the hw_stg unit test places once each), 2 for
+`CHUNK_NO_INFLATE` (build without inflate only) and 10 for the staging head reserve.
+Coverage instrumentation did not slow the hw_hdr unit testbench beyond run-to-run noise
+(26.4 s against 25.5 s, mean of two alternating runs each on the shared machine).
+
 ## Synthesis
 
 Full design at the default parameters, hierarchical synthesis through the OpenROAD flow at
@@ -136,8 +162,16 @@ staging output line FIFO and the read streamer's gather register.
   three units, and high-fanout nets such as the write-buffer address to its 21 macros.
 - `make pnr` (placement and routing at both corners, gate-level simulation from X) has
   not been built or run.
-- The coverage target (90% of lines and branches with the test plan's cover points) has
-  not been built, so CI does not measure coverage.
+- The coverage figures were measured without the runs of the builds without the filter
+  and without both, and before the register slices, the rebuilt patch table and the split
+  files of the other units were merged.
+- Verilator counts statements inside procedural blocks and the arms of `?:`. Continuous
+  assignments without `?:` are not counted, so files such as `rtl/hw_orc.v` and
+  `rtl/job/hw_job.v` have no coverage points.
+- The missed lines include the `default` arms of fully decoded state machines
+  (`hw_chk.v`, `hw_chk_rd.v`, `hw_flt_bmi.v`, `hw_job_fetch.v`) and the `code_bits`
+  function of `hw_hdr_patch.v` and `hw_hdr_unpack.v`, which runs only at elaboration. No
+  input reaches them. They are not excluded.
 - Only the main build (both options on) runs the whole top-level regression. The other
   three builds run their own subset: the register, capability and descriptor-check tests,
   a random profile and reset in mid-traffic, plus the filter-mode rejection (without the
