@@ -86,24 +86,43 @@ def print_cells(modules):
     units = {}
     for child, count in modules[top]["children"].items():
         cells, macros = totals(modules, child, memo)
-        unit = units.setdefault(unit_of(child), [0, 0, {}])
+        unit = units.setdefault(unit_of(child), [0, 0, []])
         unit[0] += count * cells
         unit[1] += count * macros
-        for grandchild, number in modules[child]["children"].items():
-            sub_cells, _ = totals(modules, grandchild, memo)
-            name = grandchild.partition("$")[0]
-            unit[2][name] = unit[2].get(name, 0) + count * number * sub_cells
+        unit[2].append(child)
 
     print(f"cells per unit ({top})")
     print(f"  {'unit':<16} {'instance':<14} {'cells':>9} {'macros':>7}  largest submodules")
-    for (unit, instance), (cells, macros, subs) in sorted(units.items()):
-        largest = sorted(subs.items(), key=lambda item: -item[1])[:3]
-        named = ", ".join(f"{name} {count}" for name, count in largest) or "-"
-        print(f"  {unit:<16} {instance:<14} {cells:>9} {macros:>7}  {named}")
+    for (unit, instance), (cells, macros, children) in sorted(units.items()):
+        named = largest(modules, children, memo)
+        # a unit made of copies of one block is described by one copy's submodules
+        subs = [name for child in children for name in modules[child]["children"]]
+        kinds = {name.partition("$")[0] for name in subs}
+        if len(subs) > 1 and len(kinds) == 1:
+            inner = largest(modules, [subs[0]], memo)
+            named = f"{len(subs)} x {kinds.pop()} {totals(modules, subs[0], memo)[0]}; in each: {inner}"
+        print(f"  {unit:<16} {instance:<14} {cells:>9} {macros:>7}  {named or '-'}")
     own_macros = sum(n for cell, n in modules[top]["types"].items() if cell.startswith("fake"))
     print(f"  {top:<16} {'(top level)':<14} {modules[top]['cells']:>9} {own_macros:>7}")
     cells, macros = totals(modules, top, memo)
     print(f"  {'total':<16} {'':<14} {cells:>9} {macros:>7}")
+
+
+def instance_name(module):
+    # the instance path below its unit, generate scopes kept
+    names = module.partition("$")[2].split(".")
+    while len(names) > 1 and (names[0].startswith("g_") or names[0] == "hw_orc"):
+        names = names[1:]
+    return ".".join(names[1:]) or module
+
+
+def largest(modules, parents, memo):
+    sizes = {}
+    for parent in parents:
+        for child in modules[parent]["children"]:
+            sizes[instance_name(child)] = totals(modules, child, memo)[0]
+    ranked = sorted(sizes.items(), key=lambda item: -item[1])[:3]
+    return ", ".join(f"{name} {cells}" for name, cells in ranked)
 
 
 def unit_of_pin(pin):
