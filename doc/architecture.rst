@@ -42,6 +42,14 @@ where both are high, ``valid`` never waits for ``ready``, and once ``valid`` is 
 payload holds until the transfer. Flat buses indexed by slot, client or producer place
 entry *i* at bits ``[i*W +: W]``.
 
+Every output of a unit comes from a flop or a RAM, so no input of a unit reaches one of its
+outputs through logic and each unit can be timed against its port budget alone. Where a
+channel's ready would otherwise depend on the same cycle's valid, kill or downstream ready,
+the receiving unit takes the channel through a two-entry register slice (``hw_skid``),
+which runs at full rate and costs one cycle of latency. A token of a killed job that is
+already in a slice is still presented, and its receiver drops it by its slot. ``make elab``
+checks the rule on every unit with Yosys (``scripts/boundary.ys``).
+
 Job configuration
 -----------------
 
