@@ -61,7 +61,8 @@ COMPILE_ARGS += $(TB_DIR)/checkers.vlt
 ifeq ($(RTL_COVERAGE),1)
   COMPILE_ARGS += --coverage-line --coverage-user
 endif
-BUILD_ARGS += OPT_FAST=-O2 OPT_SLOW=-O1
+# the slow files hold only construction and coverage tables, which take minutes at -O1
+BUILD_ARGS += OPT_FAST=-O2 OPT_SLOW=-O0
 export ORC_INF_ENABLE = $(VARIANT_INF)
 export ORC_FLT_ENABLE = $(VARIANT_FLT)
 export PYTHONPATH := $(TB_DIR):$(MODEL_DIR):$(PYTHONPATH)

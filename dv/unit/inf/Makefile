@@ -35,7 +35,8 @@ COMPILE_ARGS += --assert --x-initial unique --x-assign unique -Wno-fatal -Wno-li
 ifeq ($(RTL_COVERAGE),1)
   COMPILE_ARGS += --coverage-line --coverage-user
 endif
-BUILD_ARGS += OPT_FAST=-O2 OPT_SLOW=-O1 -j$(shell nproc)
+# the slow files hold only construction and coverage tables, which take minutes at -O1
+BUILD_ARGS += OPT_FAST=-O2 OPT_SLOW=-O0 -j$(shell nproc)
 SIM_ARGS += +verilator+rand+reset+2 +verilator+seed+$(SEED)
 
 export PYTHONPATH := $(UNIT_DIR):$(REPO_DIR)/dv/model:$(PYTHONPATH)

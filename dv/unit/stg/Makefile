@@ -30,7 +30,8 @@ COMPILE_ARGS += --assert --x-initial unique --x-assign unique -Wno-fatal
 ifeq ($(RTL_COVERAGE),1)
   COMPILE_ARGS += --coverage-line --coverage-user
 endif
-BUILD_ARGS += OPT_FAST=-O2 OPT_SLOW=-O1
+# the slow files hold only construction and coverage tables, which take minutes at -O1
+BUILD_ARGS += OPT_FAST=-O2 OPT_SLOW=-O0
 export PYTHONPATH := $(UNIT_DIR):$(PYTHONPATH)
 export PYTHONDONTWRITEBYTECODE = 1
 
