@@ -36,8 +36,12 @@ Make targets
      - model self-tests, unit testbenches, top-level regression
    * - ``make rate``
      - decoder and inflate throughput under the target conditions, one line per figure
+   * - ``make formal``
+     - SymbiYosys proofs at small sizes: staging page ownership, the job table and ring,
+       the read streamer's landing buffer, the inflate history writes
    * - ``make mutants``
-     - the planted-fault table ``dv/mutants/mutants.tsv`` against its catching tests
+     - the planted-fault table ``dv/mutants/mutants.tsv`` against its catching tests or
+       equivalence proofs
    * - ``make coverage``
      - line and branch coverage per unit and the cover points, merged from the runs of
        ``make test``
