@@ -7,11 +7,11 @@ timeout 900
 abc scorr; pdr
 
 [script]
-read_slang -U SYNTHESIS -I @GOLD@/include -F @GOLD@/dec/hw_dec.f --top hw_dec_seq
+read_slang -U SYNTHESIS -I @GOLD@/include @GOLD@/lib/hw_skid.v -F @GOLD@/dec/hw_dec.f --top hw_dec_seq
 prep -flatten -top hw_dec_seq
 rename hw_dec_seq gold
 design -stash gold
-read_slang -U SYNTHESIS -I @GATE@/include -F @GATE@/dec/hw_dec.f --top hw_dec_seq
+read_slang -U SYNTHESIS -I @GATE@/include @GATE@/lib/hw_skid.v -F @GATE@/dec/hw_dec.f --top hw_dec_seq
 prep -flatten -top hw_dec_seq
 rename hw_dec_seq gate
 design -stash gate
