@@ -157,8 +157,7 @@ coverage_missing = $(foreach r,$(COVERAGE_RUNS),$(if $(wildcard $(BUILD_DIR)/run
 run_target = run-$(firstword $(subst ., ,$(1)))+$(patsubst $(firstword $(subst ., ,$(1))).%,%,$(1))
 
 coverage-data:
-	@missing="$(coverage_missing)"; \
-	if [ -n "$$missing" ]; then \
+	@if [ -n "$(strip $(coverage_missing))" ]; then \
 	  echo "coverage: running $(words $(coverage_missing)) tests without data"; \
 	  mkdir -p $(BUILD_DIR)/results; \
 	  $(MAKE) --no-print-directory -j$(JOBS) $(addprefix build-,$(sort $(foreach r,$(coverage_missing),$(firstword $(subst ., ,$(r)))))) && \
