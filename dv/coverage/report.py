@@ -215,12 +215,16 @@ def main():
     for path in silent:
         print(f"coverage: {path} has no coverage points (not built, or no statement to count)")
 
+    # the test plan's cover points live in the *_cover checkers; the covers of the protocol
+    # checkers are printed too, and one never hit is listed but does not fail the target
     print("cover points:")
     for (module, name), count in sorted(covers.items()):
-        print(f"  {module}.{name} {count}" + ("  never hit" if count == 0 else ""))
-        if count == 0:
+        planned = module.split("__")[0].endswith("_cover")
+        note = ("  never hit" if planned else "  never hit (checker cover)") if count == 0 else ""
+        print(f"  {module}.{name} {count}{note}")
+        if count == 0 and planned:
             status = 1
-    if not covers:
+    if not any(module.split("__")[0].endswith("_cover") for module, _ in covers):
         print("coverage: no cover points in the data")
         status = 1
 

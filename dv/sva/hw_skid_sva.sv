@@ -3,7 +3,6 @@ module hw_skid_sva #(
 ) (
     input wire             clk,
     input wire             rst_n,
-    input wire             skid_flush,
     input wire             in_valid,
     input wire             in_ready,
     input wire [WIDTH-1:0] in_data,
@@ -16,7 +15,7 @@ module hw_skid_sva #(
   // an offered beat stays put until taken or flushed
   out_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-    out_valid && !out_ready && !skid_flush |=> out_valid && $stable(out_data));
+    out_valid && !out_ready |=> out_valid && $stable(out_data));
 
   // the spare is only ever used behind a full output register
   spare_behind_out :
@@ -28,7 +27,7 @@ module hw_skid_sva #(
   // accepted beats leave in order: a beat taken into an empty buffer is offered next cycle
   empty_pass :
   assert property (@(posedge clk) disable iff (!rst_n)
-    in_valid && in_ready && !out_valid && !skid_flush |=> out_valid && out_data == $past(in_data));
+    in_valid && in_ready && !out_valid |=> out_valid && out_data == $past(in_data));
 
   skid_full_cover :
   cover property (@(posedge clk) disable iff (!rst_n) spare_valid_q && out_valid && !out_ready);
@@ -40,7 +39,6 @@ bind hw_skid hw_skid_sva #(
 ) u_sva (
     .clk          (clk),
     .rst_n        (rst_n),
-    .skid_flush   (skid_flush),
     .in_valid     (in_valid),
     .in_ready     (in_ready),
     .in_data      (in_data),

@@ -359,15 +359,14 @@ module hw_dec (
   hw_skid #(
       .WIDTH(TOKEN_W)
   ) u_out_slice (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .skid_flush(1'b0),
-      .in_valid  (queue_keep),
-      .in_ready  (dv_token_ready),
-      .in_data   (queue_token),
-      .out_valid (dv_token_valid),
-      .out_ready (dv_ready),
-      .out_data  (dv_token)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (queue_keep),
+      .in_ready (dv_token_ready),
+      .in_data  (queue_token),
+      .out_valid(dv_token_valid),
+      .out_ready(dv_ready),
+      .out_data (dv_token)
   );
 
   assign dv_valid = dv_token_valid;

@@ -190,15 +190,14 @@ module hw_dec_seq (
   hw_skid #(
       .WIDTH(RUN_W)
   ) u_run_slice (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .skid_flush(1'b0),
-      .in_valid  (rc_live),
-      .in_ready  (rc_ready),
-      .in_data   (rc_token),
-      .out_valid (cmd_valid_q),
-      .out_ready (cmd_done),
-      .out_data  (cmd_token_q)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (rc_live),
+      .in_ready (rc_ready),
+      .in_data  (rc_token),
+      .out_valid(cmd_valid_q),
+      .out_ready(cmd_done),
+      .out_data (cmd_token_q)
   );
 
   // group issue, a killed command leaves the slice at once

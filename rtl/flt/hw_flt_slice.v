@@ -49,15 +49,14 @@ module hw_flt_slice #(
   hw_skid #(
       .WIDTH(ENTRY_W)
   ) u_skid (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .skid_flush(1'b0),
-      .in_valid  (in_valid),
-      .in_ready  (in_ready),
-      .in_data   ({in_slot, in_data}),
-      .out_valid (out_valid),
-      .out_ready (entry_ready),
-      .out_data  (entry_out)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (in_valid),
+      .in_ready (in_ready),
+      .in_data  ({in_slot, in_data}),
+      .out_valid(out_valid),
+      .out_ready(entry_ready),
+      .out_data (entry_out)
   );
 
   assign out_data = entry_out[WIDTH-1:0];

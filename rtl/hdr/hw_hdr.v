@@ -394,15 +394,14 @@ module hw_hdr (
   hw_skid #(
       .WIDTH(CMD_W)
   ) u_rc (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .skid_flush(1'b0),
-      .in_valid  (rc_in_valid),
-      .in_ready  (rc_in_ready),
-      .in_data   (cmd_out_data),
-      .out_valid (rc_valid),
-      .out_ready (rc_ready || rc_killed),
-      .out_data  (rc_data)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (rc_in_valid),
+      .in_ready (rc_in_ready),
+      .in_data  (cmd_out_data),
+      .out_valid(rc_valid),
+      .out_ready(rc_ready || rc_killed),
+      .out_data (rc_data)
   );
 
   assign {rc_uses_half, rc_slot, rc_type, rc_len, rc_half, rc_first, rc_delta, rc_fixed, rc_eoj,

@@ -120,15 +120,14 @@ module hw_hdr_window (
   hw_skid #(
       .WIDTH(BEAT_W)
   ) u_beat (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .skid_flush(1'b0),
-      .in_valid  (sb_load),
-      .in_ready  (sb_ready),
-      .in_data   ({sb_data & sb_mask, sb_bytes, sb_slot, sb_eoj, sb_chunk_off, sb_dec_off}),
-      .out_valid (beat_valid),
-      .out_ready (beat_take || beat_killed),
-      .out_data  ({beat_data, beat_bytes, beat_slot, beat_eoj, beat_soff, beat_doff})
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (sb_load),
+      .in_ready (sb_ready),
+      .in_data  ({sb_data & sb_mask, sb_bytes, sb_slot, sb_eoj, sb_chunk_off, sb_dec_off}),
+      .out_valid(beat_valid),
+      .out_ready(beat_take || beat_killed),
+      .out_data ({beat_data, beat_bytes, beat_slot, beat_eoj, beat_soff, beat_doff})
   );
 
   // the newest beat sits in the spare whenever the spare is full

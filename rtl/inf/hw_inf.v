@@ -104,15 +104,14 @@ module hw_inf (
   hw_skid #(
       .WIDTH(TICKET_W)
   ) u_ticket_skid (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .skid_flush(1'b0),
-      .in_valid  (tk_valid),
-      .in_ready  (tk_ready),
-      .in_data   (tk_data),
-      .out_valid (tk_out_valid),
-      .out_ready (tk_out_ready),
-      .out_data  (tk_out_data)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (tk_valid),
+      .in_ready (tk_ready),
+      .in_data  (tk_data),
+      .out_valid(tk_out_valid),
+      .out_ready(tk_out_ready),
+      .out_data (tk_out_data)
   );
 
   assign {tk_out_engine, tk_out_slot, tk_out_addr, tk_out_len, tk_out_limit, tk_out_hdr_off} =

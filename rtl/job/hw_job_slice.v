@@ -37,15 +37,14 @@ module hw_job_slice #(
   hw_skid #(
       .WIDTH(WIDTH)
   ) u_skid (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .skid_flush(1'b0),
-      .in_valid  (in_valid),
-      .in_ready  (in_ready),
-      .in_data   (in_data),
-      .out_valid (out_valid),
-      .out_ready (out_ready),
-      .out_data  (out_data)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (in_valid),
+      .in_ready (in_ready),
+      .in_data  (in_data),
+      .out_valid(out_valid),
+      .out_ready(out_ready),
+      .out_data (out_data)
   );
 
   // entries held per job slot

@@ -3,7 +3,6 @@ module hw_skid #(
 ) (
     input  wire             clk,
     input  wire             rst_n,
-    input  wire             skid_flush,
     input  wire             in_valid,
     output wire             in_ready,
     input  wire [WIDTH-1:0] in_data,
@@ -33,9 +32,6 @@ module hw_skid #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      out_valid_q   <= 1'b0;
-      spare_valid_q <= 1'b0;
-    end else if (skid_flush) begin
       out_valid_q   <= 1'b0;
       spare_valid_q <= 1'b0;
     end else begin

@@ -203,7 +203,6 @@ module hw_stg #(
         ) u_skid (
             .clk(clk),
             .rst_n(rst_n),
-            .skid_flush(1'b0),
             .in_valid(pl_valid[p]),
             .in_ready(pl_ready[p]),
             .in_data({

@@ -41,7 +41,7 @@ one clock of 333 MHz on ASAP7.
 ## Build and test
 
 The tools are Verilator 5, slang, Yosys with `read_slang`, Verible, Python 3.11 with
-cocotb 2.1 and cocotbext-axi 0.1.28, and SymbiYosys. `.ci/run` installs the Python
+cocotb 2.1 and cocotbext-axi 0.1.28, SymbiYosys and eqy. `.ci/run` installs the Python
 packages and runs the test command:
 
 ```
@@ -51,13 +51,93 @@ make lint elab test coverage formal mutants
 | Target | What it does |
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on each shipped build, Verible format check |
-| `make elab` | Yosys elaboration of each build, no latch, loop, undriven or multiply driven net |
-| `make test` | model self-tests, unit testbenches (hw_stg, hw_hdr, hw_inf), top-level cocotb regression in four builds |
+| `make elab` | Yosys elaboration of each build, no latch, loop, undriven or multiply driven net; every unit checked for an input that reaches an output through logic |
+| `make test` | model self-tests, unit testbenches (hw_stg, hw_hdr, hw_inf), top-level cocotb regression in four builds, with coverage instrumentation |
 | `make coverage` | line and branch coverage of `rtl/` per unit and the test plan's cover points, merged from the runs of `make test` (at least 90% in every figure, every cover point hit) |
-| `make formal` | SymbiYosys proof of staging page ownership at four pages, two engines, two jobs |
-| `make rate` | decoder, recovery and abort-all figures under the target conditions |
+| `make formal` | SymbiYosys proofs of staging pages, the job table and ring, the read streamer's landing buffer and the inflate history writes |
 | `make mutants` | planted-fault runs of `dv/mutants/mutants.tsv` |
+| `make rate` | decoder, inflate, recovery and abort-all figures under the target conditions (outside CI) |
 | `make synth` | Yosys and timing at 3.0 ns through the OpenROAD flow at ASAP7 (outside CI) |
+
+## Features
+
+- AXI4-Lite registers, 16-slot on-chip descriptor ring with ring ownership up to the
+  record, descriptor check, four jobs in flight, records in submission order, abort of one
+  job, of a queued descriptor or of all jobs, interrupt with status, enable and clear.
+- Read streamer with a 16 KiB landing buffer, 16 reads in flight and class shares; output
+  writer with 32-beat bursts, bitmap writer with 8-beat bursts, record writer; every window
+  checked before the request; read and write response errors end their own job.
+- Codec none and zlib chunk framing. Stored bodies through the bypass at 64 bytes per
+  cycle, compressed chunks on eight raw-Deflate engines (stored, fixed and dynamic blocks,
+  zlib's accept and reject rules).
+- Staging buffer of 256 KiB in 1 KiB pages with Hsiao SECDED, per-chunk page lists, order
+  queue, head reserve and a 32-page cap for producers behind the head.
+- RLEv2 short repeat, direct, delta and patched base with patches applied in hardware,
+  16 values per cycle, width and count checks.
+- Filter modes none, predicate (two-sided, signed or unsigned), bitmap and predicate AND
+  bitmap, selection and refined bitmaps, order-preserving compactor, packer at 8, 16, 32
+  and 64 bits.
+- Every unit output comes from a flop or a RAM. Channels whose ready would depend on the
+  same cycle's valid or kill cross into the receiving unit through two-entry register
+  slices (`rtl/lib/hw_skid.v`).
+- Build options `INF_ENABLE` and `FLT_ENABLE`; all four builds lint, elaborate and run
+  their tests.
+
+## Measured results
+
+Cycle counts come from simulation with the memory model at 150 cycles of read latency and
+150 cycles of write-response latency.
+
+| Figure | Target | Measured | Make target |
+| --- | --- | --- | --- |
+| direct runs, 32-bit output | >= 0.9 beats/cycle | 0.956 | `make rate` |
+| direct runs, 64-bit output | >= 0.9 beats/cycle | 0.984 | `make rate` |
+| delta runs, 32-bit output | >= 0.9 beats/cycle | 0.942 | `make rate` |
+| delta runs, 64-bit output | >= 0.9 beats/cycle | 0.970 | `make rate` |
+| patched-base runs, 32-bit output | >= 0.9 beats/cycle | 0.901 | `make rate` |
+| patched-base runs, 64-bit output | >= 0.9 beats/cycle | 0.970 | `make rate` |
+| predicate, every row selected, 32 / 64-bit | reported | 0.956 / 0.984 | `make rate` |
+| short repeats, 8, 16, 32-bit output | >= 1 run/cycle | 1.000 | `make rate` |
+| short repeats, 64-bit output | >= 1 run/cycle | 0.955, missed: the port limit of this stream is 0.955 | `make rate` |
+| inflate at the top level, four zlib jobs, 36 chunks of up to 16 KiB, while all eight engines are busy | >= 6 bytes/cycle | 9.41 (ratio 1.67) | `make rate` |
+| inflate unit alone, eight engines, 16 KiB chunks | >= 6 bytes/cycle | 8.85 (ratio 1.7) | `make -C dv/unit/inf rate` |
+| failed job's record after detection | <= 4,000 cycles | 182 | `make rate` |
+| abort-all to idle | <= 4,000 cycles | 589 | `make rate` |
+| full design at 3.0 ns, slow corner, logic paths (before the register slices) | slack >= 0 | met, worst +751.9 ps | `make synth` |
+
+A short repeat of c 64-bit values fills c/8 beats of the 512-bit write port, so runs of
+more than eight values cap the rate at min(1, 8/c) runs per cycle, 0.955 over this
+stream's counts of 3 to 10. The top-level inflate figure counts the bytes that the engines
+hand to staging from the first to the last cycle in which no engine is idle (the engines'
+`inf_idle` flags), because the ports show when an engine starts a chunk but not when it
+ends one. The output of those jobs is checked against the encoder's values.
+
+## Coverage
+
+Line and branch coverage of `rtl/` from `make coverage` (`dv/coverage/report.py`), merged
+over the 94 top-level runs of the four builds and the three unit testbenches. A branch is
+one arm of an `if`, `case` or `?:`. The behavioural macro models in `rtl/lib/macros` are
+excluded (`dv/coverage/exclusions.txt`), because they stand in for the ASAP7 macros.
+
+| Unit | Lines | Branches |
+| --- | --- | --- |
+| hw_job | 377 / 378 (99.7%) | 401 / 404 (99.3%) |
+| hw_chk | 171 / 175 (97.7%) | 215 / 220 (97.7%) |
+| hw_inf | 564 / 568 (99.3%) | 540 / 544 (99.3%) |
+| hw_stg | 110 / 110 (100%) | 158 / 158 (100%) |
+| hw_hdr | 281 / 289 (97.2%) | 261 / 266 (98.1%) |
+| hw_dec | 67 / 67 (100%) | 125 / 125 (100%) |
+| hw_flt | 172 / 177 (97.2%) | 162 / 168 (96.4%) |
+| lib | 24 / 27 (88.9%) | 36 / 37 (97.3%) |
+| top | no statement to count | no branch to count |
+
+Every cover point of the test plan (the `*_cover` checkers in `dv/sva`) was hit. The
+fewest hits are 1, for several of the staging flip points, which the hw_stg unit test
+places once each. The protocol checkers' own covers are printed beside them, and a
+never-hit one among them is listed under known issues without failing the target.
+
+The lib figures were measured before the unused flush input of the register slice was
+removed; its branch held the three missed lines and the missed branch.
 
 ## Formal proofs and planted faults
 
@@ -91,107 +171,56 @@ counterexample kills the fault. M09 and M17 are the two waived survivors
 
 | Fault | Proof | Result |
 | --- | --- | --- |
-| M20 | `hw_dec_front` miter of hw_dec_seq and hw_dec_patch, stage-one outputs compared while `op_valid_s1` is high, patch table values shared | equivalent, unbounded |
-| M21 | `hw_dec_seq` miter, stage-one outputs compared while `op_valid_s1` is high | equivalent, unbounded |
+| M21 | `hw_dec_seq` miter, stage-two outputs compared while `op_valid_s2` is high | equivalent, unbounded |
 | M22 | `hw_inf_copy` history-write property | killed |
 | M27 | eqy of hw_inf_code in its literal and distance builds | equivalent |
 
-The miters compare a stage-one field only while its valid is high, because hw_dec loads
-those fields and the patch data only into registers enabled by `op_valid_s1`. Registers
-without a reset start at zero in both copies.
-
-## Features
-
-- AXI4-Lite registers, 16-slot on-chip descriptor ring with ring ownership up to the
-  record, descriptor check, four jobs in flight, records in submission order, abort of one
-  job, of a queued descriptor or of all jobs, interrupt with status, enable and clear.
-- Read streamer with a 16 KiB landing buffer, 16 reads in flight and class shares; output
-  writer with 32-beat bursts, bitmap writer with 8-beat bursts, record writer; every window
-  checked before the request; read and write response errors end their own job.
-- Codec none and zlib chunk framing. Stored bodies through the bypass at 64 bytes per
-  cycle, compressed chunks on eight raw-Deflate engines (stored, fixed and dynamic blocks,
-  zlib's accept and reject rules).
-- Staging buffer of 256 KiB in 1 KiB pages with Hsiao SECDED, per-chunk page lists, order
-  queue, head reserve and a 32-page cap for producers behind the head.
-- RLEv2 short repeat, direct, delta and patched base with patches applied in hardware,
-  16 values per cycle, width and count checks.
-- Filter modes none, predicate (two-sided, signed or unsigned), bitmap and predicate AND
-  bitmap, selection and refined bitmaps, order-preserving compactor, packer at 8, 16, 32
-  and 64 bits.
-- Build options ``INF_ENABLE`` and ``FLT_ENABLE``; all four builds lint and elaborate.
-
-## Measured results
-
-Cycle counts come from simulation with the memory model at 150 cycles of read latency and
-150 cycles of write-response latency.
-
-| Figure | Target | Measured | Make target |
-| --- | --- | --- | --- |
-| direct runs, 32-bit output | >= 0.9 beats/cycle | 0.956 | `make rate` |
-| direct runs, 64-bit output | >= 0.9 beats/cycle | 0.984 | `make rate` |
-| delta runs, 32-bit output | >= 0.9 beats/cycle | 0.942 | `make rate` |
-| delta runs, 64-bit output | >= 0.9 beats/cycle | 0.970 | `make rate` |
-| patched-base runs, 32-bit output | >= 0.9 beats/cycle | 0.901 | `make rate` |
-| patched-base runs, 64-bit output | >= 0.9 beats/cycle | 0.970 | `make rate` |
-| predicate, every row selected, 32 / 64-bit | reported | 0.956 / 0.984 | `make rate` |
-| short repeats, 8, 16, 32-bit output | >= 1 run/cycle | 1.000 | `make rate` |
-| short repeats, 64-bit output | port limit 0.955 | 0.955 | `make rate` |
-| inflate, eight engines, 16 KiB chunks, zlib level 6 | >= 6 bytes/cycle | 8.85 (ratio 1.7) | `make -C dv/unit/inf rate` |
-| inflate, eight engines, 16 KiB chunks, zlib level 6 | >= 6 bytes/cycle | 8.86 (ratio 1.7) | `make -C dv/unit/inf rate` |
-| inflate at the top level, four zlib jobs of 16 KiB chunks, while all eight engines are busy | >= 6 bytes/cycle | 9.42 (ratio 1.67) | `make rate` |
-| failed job's record after detection | <= 4,000 cycles | 182 | `make rate` |
-| abort-all to idle | <= 4,000 cycles | 588 | `make rate` |
-| one inflate engine at 3.0 ns, slow corner | slack >= 0 | met, worst path +876 ps | `make -C syn unit TOP=hw_inf_engine` |
-| full design at 3.0 ns, slow corner, logic paths | slack >= 0 | met, worst +780 ps (reset-wiring miss fixed, not re-run) | `make synth` |
-
-The top-level inflate figure counts the bytes that the engines hand to staging from the
-first to the last cycle in which no engine is idle (the engines' `inf_idle` flags). The
-ports show an engine's first read by its `ARID` but not the end of its chunk, so the
-interval is taken from inside the block. The 36 chunks include one shorter tail chunk per
-job, and the output is checked against the encoder's values.
-## Coverage
-
-Line and branch coverage of `rtl/` from the merge and report step of `make coverage`
-(`dv/coverage/report.py`), over the 78 runs of the main build, the 6 runs of the build
-without inflate and the three unit testbenches. The builds without the filter and without
-both were not run for these figures. A branch is one arm of an `if`, `case` or `?:`.
-
-| Unit | Lines | Branches |
-| --- | --- | --- |
-| hw_job | 380 / 381 (99.7%) | 398 / 401 (99.3%) |
-| hw_chk | 171 / 175 (97.7%) | 215 / 220 (97.7%) |
-| hw_inf | 553 / 557 (99.3%) | 524 / 528 (99.2%) |
-| hw_stg | 110 / 110 (100%) | 158 / 158 (100%) |
-| hw_hdr | 281 / 297 (94.6%) | 257 / 265 (97.0%) |
-| hw_dec | 76 / 76 (100%) | 108 / 108 (100%) |
-| hw_flt | 233 / 238 (97.9%) | 187 / 192 (97.4%) |
-| lib | 16 / 16 (100%) | 23 / 23 (100%) |
-| top | no statement to count | no branch to count |
-| total | 1,820 / 1,850 (98.4%) | 1,870 / 1,895 (98.7%) |
-
-All 205 cover properties of the test plan were hit. The fewest hits are 1 (24 of the
-staging flip points, which the hw_stg unit test places once each), 2 for
-`CHUNK_NO_INFLATE` (build without inflate only) and 10 for the staging head reserve.
-Coverage instrumentation did not slow the hw_hdr unit testbench beyond run-to-run noise
-(26.4 s against 25.5 s, mean of two alternating runs each on the shared machine).
+The miter compares a stage-two field only while its valid is high, because hw_dec loads
+those fields only into registers enabled by `op_valid_s2`. Registers without a reset start
+at zero in both copies. M20 left the table when the patch table was rebuilt and its line
+was gone, and M31 was drawn in its place with `dv/mutants/draw.py`. MUTANT_RESULT
 
 ## Synthesis
 
 Full design at the default parameters, hierarchical synthesis through the OpenROAD flow at
-ASAP7 (`make synth`). Arrays of 4,096 bits or more map to the platform's fakeram and
-fakeregfile macros through the RAM wrappers.
+ASAP7 (`make synth`), timed at 3.0 ns at the slow corner on data pins only, because the
+reset net is unbuffered before placement. Arrays of 4,096 bits or more map to the
+platform's fakeram and fakeregfile macros through the RAM wrappers. The table is the run
+on the design before the register slices and the rebuilt patch table (worst slack +751.9
+ps, no failing endpoint, so the reset-value fix in the inflate decoder holds). Submodules
+are named by instance, and the flow flattens the smaller ones into their parent.
 
-| Unit | Cells | Macros |
-| --- | --- | --- |
-| hw_job | 105,744 | 101 |
-| hw_chk | 60,685 | 0 |
-| hw_inf | 644,513 | 200 |
-| hw_stg | 135,123 | 40 |
-| hw_hdr | 140,372 | 16 |
-| hw_dec | 273,313 | 24 |
-| hw_flt | 93,554 | 12 |
-| top level | 137 | 0 |
-| total | 1,453,441 | 393 |
+| Unit | Cells | Macros | Worst slack (ps) | Largest submodules (cells) |
+| --- | --- | --- | --- | --- |
+| hw_job | 105,515 | 101 | +928.7 | u_wr.u_wmux 16,686, u_rd.u_outq 15,245, u_wr.u_obuf 3,707 |
+| hw_chk | 70,409 | 0 | +1,208.9 | u_pack 36,370, u_rd 26,169 |
+| hw_inf | 645,197 | 200 | +751.9 | 8 engines of 80,559, each: u_decode 37,751, u_copy 18,696, u_line 16,290 |
+| hw_stg | 135,163 | 40 | +855.8 | u_out.u_line_fifo 22,980, u_page.u_free_list 11,338, u_oq.u_hdr_ram 10,810 |
+| hw_hdr | 140,088 | 16 | +1,119.7 | u_window 58,595, u_patch 47,549, u_unpack 24,468 |
+| hw_dec | 273,313 | 24 | +780.0 | u_patch 176,429, u_delta 81,993, u_queue.u_hold 9,251 |
+| hw_flt | 93,664 | 12 | +872.4 | u_bmo.u_beat 4,557, compactor levels of 2,300 to 2,440 |
+| top level | 137 | 0 | | |
+| total | 1,463,486 | 393 | +751.9 | |
+
+Its worst path across units was the kill chain from the job table through hw_flt into
+hw_dec's output queue (+780.0 ps). The register slices remove every such path: `make elab`
+finds no unit input that reaches a unit output through logic. The units were synthesized
+alone after the change (`make -C syn unit TOP=<unit>`, same flow and constraints, with the
+900 ps input and output budgets of `syn/constraint.sdc`):
+
+| Unit | Cells | Macros | Worst slack (ps) | Largest submodules (cells) |
+| --- | --- | --- | --- | --- |
+| hw_job | 94,672 | 51 | +809.6 | u_rd 41,270, u_wr 33,771, u_table 15,119 |
+| hw_inf_engine (one of eight) | 72,918 | 25 | +875.8 | u_decode 35,376, u_line 16,082, u_copy 13,653 |
+| hw_stg | 216,350 | 40 | +472.2 | nine producer slices of 9,076, u_oq 27,760, u_out 26,584 |
+| hw_hdr | 151,432 | 16 | +973.0 | u_window 64,201, u_patch 48,905, u_unpack 26,684 |
+| hw_dec | 157,707 | 24 | +531.8 | u_patch 71,355, u_delta 60,003, u_out_slice 9,349 |
+| hw_flt | 101,985 | 12 | +1,035.6 | pack 27,937, sel 22,381, compact 21,246 |
+
+The patch table alone went from 177,492 to 28,370 cells in a flat Yosys `synth -noabc`
+(`yosys -p "read_slang -F rtl/hw_orc.f --top hw_dec_patch; synth -noabc -flatten -top
+hw_dec_patch; stat"`); inside hw_dec the flow keeps its register banks and routing network
+in one 71,355-cell submodule. hw_chk was not changed.
 
 The flow's memory limit is raised to 8,192 bits in `syn/config.mk`, because two flop
 arrays outside the RAM wrappers are above 4,096 bits: the chunk walker's line FIFO and the
@@ -199,27 +228,52 @@ staging output line FIFO.
 
 ## Known issues
 
-- The one full-design `make synth` run (ASAP7, 3.0 ns, slow corner, data pins only) was
-  made before a reset fix in `hw_inf_decode.v` and has not been repeated (it takes about
-  80 minutes). It failed 168 endpoints at WNS -186,937 ps, all of them three registers of
-  the inflate decoder (`cw_start_q`, `cw_copy_q`, `cw_len_q`) that sat in an
-  asynchronous-reset block without a reset value, so the unbuffered reset net became
-  their load enable. They now have reset values. Every logic path met timing, the worst
-  at +780 ps (the `job_kill` chain from the job table through hw_flt into hw_dec's output
-  queue). Expected to be tight after placement: the `job_kill` chains that cross two or
-  three units, and high-fanout nets such as the write-buffer address to its 21 macros.
-- `make pnr` (placement and routing at both corners, gate-level simulation from X) has
-  not been built or run.
-- The coverage figures were measured without the runs of the builds without the filter
-  and without both, and before the register slices, the rebuilt patch table and the split
-  files of the other units were merged.
+- The full-design `make synth` of the changed design was started but had not finished when
+  this release was made, so the full-design table above is of the design before the
+  register slices, and the figures after the change come from unit syntheses.
+- `make pnr` (placement and routing per partition at both corners) and the gate-level
+  checks (one top-level test on the synthesized netlist, leaving reset from X in Icarus)
+  have not been built or run.
+- Partition sizes. The aim is that the hardest logic of every unit can be laid out in
+  partitions of about 40,000 cells. These submodules are above it (unit syntheses above): hw_hdr's
+  window (64,201) and patch list (48,905), hw_dec's patch table (71,355) and delta tree
+  (60,003), hw_job's read streamer (41,270, of which the return queue is 15,252 cells of
+  flops) and one inflate engine as a whole (72,918, its decoder alone 35,376).
+- hw_stg takes every producer line through a two-entry register slice (`hw_skid`, 1,033
+  bits wide), so that `pl_ready` comes from a flop. The nine slices cost about 82,000
+  cells (9,076 each in a unit synthesis of hw_stg). A grant decided one cycle ahead from
+  the held `pl_valid`, with the line taken straight into the write stage, would need no
+  line storage but has not been built.
+- The rule that every unit output comes from a flop is checked as "no input reaches an
+  output through logic" (`make elab`). A few outputs are logic on several flops of their
+  own unit, with no input in the path: `inf_idle` and `inf_busy` of hw_inf, and
+  `rd_data_valid` (queue valid, kill and client decode) and `rd_data` (queue read mux) of
+  the read streamer.
+- A patched-base run costs 35 cycles in hw_hdr (the budget's limit, one above its 34-cycle
+  aim). End to end the patched rate is 0.901 beats per cycle at 32-bit output, down from
+  0.914 since hw_dec registers its run-buffer read and release, which lengthens the
+  turn-around of each buffer half. Direct runs at 32-bit output went from 0.970 to 0.956
+  for the same reason.
+- Short repeats at 64-bit output run at 0.955 runs per cycle against the target of one,
+  bound by the 512-bit write port (see the results table).
+- The read streamer's beat accounting (every beat lands in its own burst's slot and leaves
+  once) is proved to a depth of 10 cycles only; PDR did not converge within 5 minutes.
+- The staging proof lets a producer have one chunk in the writer at a time, counted where
+  the lines leave the slice. In the block an engine can be given its next chunk while its
+  last line still waits in the slice, and the bypass can queue several stored chunks, so
+  the writer's producer lists longer than one entry are covered by simulation only.
+- The job table proof assumes that the fetch unit allocates slots in sequence and that the
+  record writer completes records in order. The bound checker `hw_job_table_sva` asserts
+  both in simulation.
 - Verilator counts statements inside procedural blocks and the arms of `?:`. Continuous
-  assignments without `?:` are not counted, so files such as `rtl/hw_orc.v` and
-  `rtl/job/hw_job.v` have no coverage points.
+  assignments without `?:` are not counted, so files such as `rtl/hw_orc.v`,
+  `rtl/job/hw_job.v` and `rtl/lib/hw_skid.v` have no coverage points.
 - The missed lines include the `default` arms of fully decoded state machines
   (`hw_chk.v`, `hw_chk_rd.v`, `hw_flt_bmi.v`, `hw_job_fetch.v`) and the `code_bits`
   function of `hw_hdr_patch.v` and `hw_hdr_unpack.v`, which runs only at elaboration. No
-  input reaches them. They are not excluded.
+  input reaches them. They are kept: the `default` arms return each state machine to idle
+  from an encoding no input can produce, and `code_bits` sizes the field extractors. They
+  are not excluded.
 - Only the main build (both options on) runs the whole top-level regression. The other
   three builds run their own subset: the register, capability and descriptor-check tests,
   a random profile and reset in mid-traffic, plus the filter-mode rejection (without the
@@ -229,21 +283,16 @@ staging output line FIFO.
   affected. Each chunk header costs about 6 cycles.
 - Pages of a killed job are freed only when its dead entries reach the head of the order
   queue. Recovery stays within its target (182 cycles measured).
-- hw_stg takes every producer line through a two-entry register slice (`hw_skid`, 1,033
-  bits wide), so that `pl_ready` comes from a flop. The nine slices are 81,684 of the
-  216,350 cells of a unit synthesis of hw_stg (`make -C syn unit TOP=hw_stg`). A grant
-  decided one cycle ahead from the held `pl_valid`, with the line taken straight into the
-  write stage, would need no line storage but has not been built.
-- The staging proof lets a producer have one chunk in the writer at a time, counted where
-  the lines leave the slice. In the block an engine can be given its next chunk while its
-  last line still waits in the slice, and the bypass can queue several stored chunks, so
-  the writer's producer lists longer than one entry are covered by simulation only.
-- A patched-base run costs 35 cycles in hw_hdr (the budget's limit, one above its 34-cycle
-  aim); end to end the patched rate is 0.901 beats per cycle at 32-bit output, down from
-  0.914 since hw_dec registers its buffer read and release, which lengthens the turn-around
-  of each buffer half.
-- Five of the 29 planted faults in `dv/mutants/mutants.tsv` survive their catching tests
-  (`make mutants`). M09 and M17 are waived with reasons. M21, M22 and M27 are
-  reported apart in CI (`dv/mutants/known_survivors.txt`): each changes a reset value or
-  a zero constant that looks unobservable, but none has a new test or an equivalence
-  proof yet.
+- M09 and M17 of the planted-fault table are waived survivors
+  (`dv/mutants/known_survivors.txt`): each changes a reset value that every job loads again
+  before it is used.
+- Covers of the protocol checkers that the regression never hit: the spare register of
+  two `hw_skid` instances (widths 123 and 522) and of one hw_flt slice, and
+  `hw_job_table_sva.record_abort_cover` (an abort in the cycle its job's record is
+  issued). The job table proof covers that case; the simulation tests abort in the record
+  window but not in that cycle.
+- A killed command behind a live one in hw_dec's command slice waits until the live one is
+  taken, so its teardown depends on the earlier job moving.
+- Tickets take one more cycle to reach their inflate engine, and a ticket for a busy
+  engine would wait in hw_inf's slice and block the tickets behind it. The chunk walker
+  sends a ticket only to an idle engine, which the checkers assert.
