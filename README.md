@@ -178,7 +178,11 @@ counterexample kills the fault. M09 and M17 are the two waived survivors
 The miter compares a stage-two field only while its valid is high, because hw_dec loads
 those fields only into registers enabled by `op_valid_s2`. Registers without a reset start
 at zero in both copies. M20 left the table when the patch table was rebuilt and its line
-was gone, and M31 was drawn in its place with `dv/mutants/draw.py`. MUTANT_RESULT
+was gone, and M31 was drawn in its place with `dv/mutants/draw.py`. After the register slices,
+the split files and the rebuilt patch table, every row whose file changed (M01, M02, M04,
+M05, M14 to M16, M18, M19, M21, M22 and M24 to M31) was run again with `dv/mutants/run.py`
+on the released RTL, and each was killed or proved equivalent. The other rows were last run
+on the earlier RTL.
 
 ## Synthesis
 
