@@ -103,7 +103,7 @@ Cycle counts come from simulation with the memory model at 150 cycles of read la
 | inflate unit alone, eight engines, 16 KiB chunks | >= 6 bytes/cycle | 8.85 (ratio 1.7) | `make -C dv/unit/inf rate` |
 | failed job's record after detection | <= 4,000 cycles | 182 | `make rate` |
 | abort-all to idle | <= 4,000 cycles | 589 | `make rate` |
-| full design at 3.0 ns, slow corner, logic paths (before the register slices) | slack >= 0 | met, worst +751.9 ps | `make synth` |
+| full design at 3.0 ns, slow corner, logic paths | slack >= 0 | met, worst +719.9 ps | `make synth` |
 
 A short repeat of c 64-bit values fills c/8 beats of the 512-bit write port, so runs of
 more than eight values cap the rate at min(1, 8/c) runs per cycle, 0.955 over this
@@ -189,42 +189,33 @@ on the earlier RTL.
 Full design at the default parameters, hierarchical synthesis through the OpenROAD flow at
 ASAP7 (`make synth`), timed at 3.0 ns at the slow corner on data pins only, because the
 reset net is unbuffered before placement. Arrays of 4,096 bits or more map to the
-platform's fakeram and fakeregfile macros through the RAM wrappers. The table is the run
-on the design before the register slices and the rebuilt patch table (worst slack +751.9
-ps, no failing endpoint, so the reset-value fix in the inflate decoder holds). Submodules
-are named by instance, and the flow flattens the smaller ones into their parent.
+platform's fakeram and fakeregfile macros through the RAM wrappers. Submodules are named
+by instance, and the flow flattens the smaller ones into their parent. The run was made
+on the released RTL except for the removal of the register slice's flush input, which every
+instance tied low.
 
 | Unit | Cells | Macros | Worst slack (ps) | Largest submodules (cells) |
 | --- | --- | --- | --- | --- |
-| hw_job | 105,515 | 101 | +928.7 | u_wr.u_wmux 16,686, u_rd.u_outq 15,245, u_wr.u_obuf 3,707 |
-| hw_chk | 70,409 | 0 | +1,208.9 | u_pack 36,370, u_rd 26,169 |
-| hw_inf | 645,197 | 200 | +751.9 | 8 engines of 80,559, each: u_decode 37,751, u_copy 18,696, u_line 16,290 |
-| hw_stg | 135,163 | 40 | +855.8 | u_out.u_line_fifo 22,980, u_page.u_free_list 11,338, u_oq.u_hdr_ram 10,810 |
-| hw_hdr | 140,088 | 16 | +1,119.7 | u_window 58,595, u_patch 47,549, u_unpack 24,468 |
-| hw_dec | 273,313 | 24 | +780.0 | u_patch 176,429, u_delta 81,993, u_queue.u_hold 9,251 |
-| hw_flt | 93,664 | 12 | +872.4 | u_bmo.u_beat 4,557, compactor levels of 2,300 to 2,440 |
-| top level | 137 | 0 | | |
-| total | 1,463,486 | 393 | +751.9 | |
+| hw_job | 94,046 | 51 | +1,260.6 | u_wr.u_wmux 16,670, u_rd.u_land.u_outq 15,245, u_wr.u_ob_slice 5,153 |
+| hw_chk | 70,544 | 0 | +1,686.0 | u_pack 36,512, u_rd 26,162 |
+| hw_inf | 595,248 | 200 | +719.9 | 8 engines of 74,136, each: u_decode 35,994, u_line 16,588, u_copy 13,708 |
+| hw_stg | 216,919 | 40 | +884.8 | nine producer slices of about 9,100, u_out.u_line_fifo 22,980, u_page.u_free_list 11,338 |
+| hw_hdr | 152,500 | 16 | +1,072.3 | u_window 65,691, u_patch 49,253, u_unpack 25,950 |
+| hw_dec | 159,576 | 24 | +1,141.4 | u_patch 70,809, u_delta 62,288, u_out_slice 9,349 |
+| hw_flt | 102,019 | 12 | +1,401.0 | u_sel.u_pick slice 9,498, u_compact.u_packed slice 9,349, u_bmo.u_beat slice 4,591 |
+| top level | 208 | 0 | | |
+| total | 1,391,060 | 343 | +719.9 | |
 
-Its worst path across units was the kill chain from the job table through hw_flt into
-hw_dec's output queue (+780.0 ps). The register slices remove every such path: `make elab`
-finds no unit input that reaches a unit output through logic. The units were synthesized
-alone after the change (`make -C syn unit TOP=<unit>`, same flow and constraints, with the
-900 ps input and output budgets of `syn/constraint.sdc`):
-
-| Unit | Cells | Macros | Worst slack (ps) | Largest submodules (cells) |
-| --- | --- | --- | --- | --- |
-| hw_job | 94,672 | 51 | +809.6 | u_rd 41,270, u_wr 33,771, u_table 15,119 |
-| hw_inf_engine (one of eight) | 72,918 | 25 | +875.8 | u_decode 35,376, u_line 16,082, u_copy 13,653 |
-| hw_stg | 216,350 | 40 | +472.2 | nine producer slices of 9,076, u_oq 27,760, u_out 26,584 |
-| hw_hdr | 151,432 | 16 | +973.0 | u_window 64,201, u_patch 48,905, u_unpack 26,684 |
-| hw_dec | 157,707 | 24 | +531.8 | u_patch 71,355, u_delta 60,003, u_out_slice 9,349 |
-| hw_flt | 101,985 | 12 | +1,035.6 | pack 27,937, sel 22,381, compact 21,246 |
-
-The patch table alone went from 177,492 to 28,370 cells in a flat Yosys `synth -noabc`
-(`yosys -p "read_slang -F rtl/hw_orc.f --top hw_dec_patch; synth -noabc -flatten -top
-hw_dec_patch; stat"`); inside hw_dec the flow keeps its register banks and routing network
-in one 71,355-cell submodule. hw_chk was not changed.
+Every logic path meets 3.0 ns, and no endpoint fails. The worst path is in the inflate
+decoder's bit window (`u_decode/win_q` through the code-length stage back to `win_q`). A
+run on the design before the register slices gave 1,463,486 cells and +751.9 ps. Its worst
+path across units was the kill chain from the job table through hw_flt into hw_dec's
+output queue (+780.0 ps), and hw_dec's patch table alone was 176,429 cells. The register
+slices remove every such path, and `make elab` finds no unit input that reaches a unit
+output through logic. The patch table now takes 28,370 cells in a flat Yosys
+`synth -noabc` (`yosys -p "read_slang -F rtl/hw_orc.f --top hw_dec_patch; synth -noabc
+-flatten -top hw_dec_patch; stat"`, 177,492 before); in the flow its register banks and
+routing network form one 70,809-cell submodule.
 
 The flow's memory limit is raised to 8,192 bits in `syn/config.mk`, because two flop
 arrays outside the RAM wrappers are above 4,096 bits: the chunk walker's line FIFO and the
@@ -232,20 +223,19 @@ staging output line FIFO.
 
 ## Known issues
 
-- The full-design `make synth` of the changed design was started but had not finished when
-  this release was made, so the full-design table above is of the design before the
-  register slices, and the figures after the change come from unit syntheses.
 - `make pnr` (placement and routing per partition at both corners) and the gate-level
   checks (one top-level test on the synthesized netlist, leaving reset from X in Icarus)
   have not been built or run.
 - Partition sizes. The aim is that the hardest logic of every unit can be laid out in
-  partitions of about 40,000 cells. These submodules are above it (unit syntheses above): hw_hdr's
-  window (64,201) and patch list (48,905), hw_dec's patch table (71,355) and delta tree
-  (60,003), hw_job's read streamer (41,270, of which the return queue is 15,252 cells of
-  flops) and one inflate engine as a whole (72,918, its decoder alone 35,376).
+  partitions of about 40,000 cells. These submodules are above it (`make synth`): hw_hdr's window
+  (65,691) and patch list (49,253), hw_dec's patch table (70,809) and delta tree (62,288),
+  and one inflate engine as a whole (74,136, its decoder alone 35,994). A unit synthesis of
+  hw_job put its read streamer at 41,270 cells, of which the return queue is 15,245 cells
+  of flops.
 - hw_stg takes every producer line through a two-entry register slice (`hw_skid`, 1,033
   bits wide), so that `pl_ready` comes from a flop. The nine slices cost about 82,000
-  cells (9,076 each in a unit synthesis of hw_stg). A grant decided one cycle ahead from
+  cells (9,076 each in a unit synthesis of hw_stg), so hw_stg grew from 135,163 to
+  216,919 cells. A grant decided one cycle ahead from
   the held `pl_valid`, with the line taken straight into the write stage, would need no
   line storage but has not been built.
 - The rule that every unit output comes from a flop is checked as "no input reaches an
@@ -300,3 +290,10 @@ staging output line FIFO.
 - Tickets take one more cycle to reach their inflate engine, and a ticket for a busy
   engine would wait in hw_inf's slice and block the tickets behind it. The chunk walker
   sends a ticket only to an idle engine, which the checkers assert.
+- The CI command (`make lint elab test coverage formal mutants`) has not been timed end to
+  end on an idle machine. Its coverage-instrumented simulator builds take about 20 minutes,
+  so the run is expected to exceed the half-hour aim.
+- `make rate` and the planted-fault runs are meant to build their simulators without
+  coverage (`RTL_COVERAGE = 0` in `dv/tb/Makefile`), but the setting does not reach the
+  recursive make that builds them, so they are built with coverage. Their results are
+  unaffected. Only the build time is longer.
