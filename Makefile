@@ -82,7 +82,11 @@ mutants:
 synth:
 	$(MAKE) -C syn synth BUILD_DIR=$(BUILD_DIR)/synth
 
-.PHONY: formal
+# layout of every partition in syn/Makefile, one at a time (hours; not run by CI)
+pnr:
+	$(MAKE) -C syn pnr PNR_DIR=$(BUILD_DIR)/pnr
+
+.PHONY: formal pnr
 
 # proofs as name:sby file:tasks; any result other than PASS (a time-out too) fails, and each
 # task prints its mode and, where set, its depth

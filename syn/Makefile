@@ -7,9 +7,30 @@ PARAMS ?=
 # yosys-abc hangs when TMPDIR is a long path
 export TMPDIR := /tmp
 
+comma := ,
 ORFS = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/config.mk
 
-.PHONY: synth unit
+.PHONY: synth unit pnr pnr-report
+
+# layout partitions as name:module:core utilization in percent[:NAME=VALUE,...], each laid out
+# on its own. A partition with many ports gets a low utilization, so that its pins fit the edge.
+PARTITIONS ?= \
+  inf_decode:hw_inf_decode:40 \
+  inf_copy:hw_inf_copy:40 \
+  stg_page:hw_stg_page:40 \
+  stg_oq:hw_stg_oq:40 \
+  stg_ecc:hw_stg_ecc:8 \
+  hdr_parse:hw_hdr_parse:40 \
+  hdr_unpack:hw_hdr_unpack:25 \
+  flt_sel:hw_flt_sel:8 \
+  flt_compact:hw_flt_compact:14 \
+  flt_pack:hw_flt_pack:30 \
+  job_rd_req:hw_job_rd_req:40 \
+  job_rd_land:hw_job_rd_land:40 \
+  job_table:hw_job_table:5 \
+  job_wr:hw_job_wr:11
+PNR_DIR ?= $(abspath $(CURDIR)/../build/pnr)
+partition_field = $(word $(2),$(subst :, ,$(filter $(1):%,$(PARTITIONS))))
 
 synth:
 	mkdir -p $(BUILD_DIR)/hw_orc
@@ -23,3 +44,21 @@ unit:
 	cd $(BUILD_DIR)/$(TOP) && $(ORFS) TOP=$(TOP) clean_synth
 	cd $(BUILD_DIR)/$(TOP) && $(ORFS) TOP=$(TOP) PARAMS="$(PARAMS)" synth
 	$(PYTHON) report.py $(BUILD_DIR)/$(TOP)/reports/asap7/$(TOP)/base
+
+# every partition in turn, then one table of all of them
+pnr: $(foreach part,$(PARTITIONS),pnr-$(firstword $(subst :, ,$(part))))
+	$(PYTHON) pnr_report.py $(foreach part,$(PARTITIONS),$(PNR_DIR)/$(firstword $(subst :, ,$(part))))
+
+pnr-report:
+	$(PYTHON) pnr_report.py $(foreach part,$(PARTITIONS),$(PNR_DIR)/$(firstword $(subst :, ,$(part))))
+
+pnr-%:
+	@test -n "$(call partition_field,$*,2)" || { echo "no partition $*"; exit 1; }
+	mkdir -p $(PNR_DIR)/$*
+	cd $(PNR_DIR)/$* && $(ORFS) TOP=$(call partition_field,$*,2) \
+	  CORE_UTILIZATION=$(call partition_field,$*,3) PARAMS="$(subst $(comma), ,$(call partition_field,$*,4))" clean_all
+	cd $(PNR_DIR)/$* && $(ORFS) TOP=$(call partition_field,$*,2) \
+	  CORE_UTILIZATION=$(call partition_field,$*,3) PARAMS="$(subst $(comma), ,$(call partition_field,$*,4))" route
+	cd $(PNR_DIR)/$* && $(ORFS) TOP=$(call partition_field,$*,2) \
+	  CORE_UTILIZATION=$(call partition_field,$*,3) PARAMS="$(subst $(comma), ,$(call partition_field,$*,4))" do-finish
+	-$(PYTHON) pnr_report.py $(PNR_DIR)/$*

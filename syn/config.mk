@@ -41,3 +41,10 @@ export GDS_ALLOW_EMPTY = fake.*
 
 # timing report after synthesis
 export POST_SYNTH_TCL = $(SYN_DIR)/timing.tcl
+
+# layout
+export CORE_UTILIZATION ?= 40
+export PLACE_DENSITY ?= 0.55
+export HOLD_SLACK_MARGIN ?= 10
+export SETUP_SLACK_MARGIN ?= 0
+export POST_FINAL_REPORT_TCL = $(SYN_DIR)/pnr_report.tcl
