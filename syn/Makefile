@@ -20,7 +20,7 @@ PARTITIONS ?= \
   stg_page:hw_stg_page:40 \
   stg_oq:hw_stg_oq:40 \
   stg_ecc:hw_stg_ecc:8 \
-  hdr_parse:hw_hdr_parse:40 \
+  hdr_parse:hw_hdr_parse:20 \
   hdr_unpack:hw_hdr_unpack:25 \
   flt_sel:hw_flt_sel:8 \
   flt_compact:hw_flt_compact:14 \
