@@ -14,7 +14,8 @@ FLT_ENABLE ?= 1
 RTL_COVERAGE ?= 1
 
 TEST_MODULES ?= test_build test_regs test_stream test_values test_patched test_filter test_output test_jobs \
-  test_abort test_random test_patched_base test_filter_modes test_inflate test_ecc test_abort_all test_coverage
+  test_abort test_random test_patched_base test_filter_modes test_inflate test_ecc test_abort_all test_coverage \
+  test_backpressure
 RATE_MODULE = test_rate
 
 # module.test for every cocotb test found in the modules
@@ -90,8 +91,9 @@ COVERAGE_RUNS = $(addprefix main.,$(MAIN_TESTS)) $(addprefix noflt.,$(NOFLT_TEST
 
 .PHONY: test rate build build-main build-noflt build-noinf build-none mutant-build mutant-run coverage-data clean
 
-# rate figures and planted-fault runs need no coverage and run faster without it
-rate mutant-build mutant-run: RTL_COVERAGE = 0
+# rate figures and planted-fault runs need no coverage and run faster without it; the value
+# is exported because these targets build and run through a second make
+rate mutant-build mutant-run: export RTL_COVERAGE = 0
 
 test: build
 	@rm -rf $(BUILD_DIR)/results && mkdir -p $(BUILD_DIR)/results
