@@ -79,8 +79,13 @@ Test plan
        byte-exact, random mixes with errors
    * - Aborts
      - abort while the head chunk's reads are outstanding, abort in the record window
+       (ignored and flagged), abort of a job whose record waits for the record writer
        (ignored and flagged), abort of a queued job, abort-all with jobs in flight and
        queued, abort of a software-owned slot
+   * - Backpressure
+     - a refined bitmap of 40,000 rows with almost none selected, held behind a stalled
+       write address channel for 4,000 cycles, which fills the register slices of the
+       bitmap path
    * - Bus errors
      - RRESP error, BRESP error mid-job, BRESP error on the last output burst, BRESP error
        on a record write

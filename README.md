@@ -280,11 +280,12 @@ staging output line FIFO.
 - M09 and M17 of the planted-fault table are waived survivors
   (`dv/mutants/known_survivors.txt`): each changes a reset value that every job loads again
   before it is used.
-- Covers of the protocol checkers that the regression never hit: the spare register of
-  two `hw_skid` instances (widths 123 and 522) and of one hw_flt slice, and
-  `hw_job_table_sva.record_abort_cover` (an abort in the cycle its job's record is
-  issued). The job table proof covers that case; the simulation tests abort in the record
-  window but not in that cycle.
+- The spare register of hw_inf's ticket slice (the `hw_skid` of width 123) is never filled, so
+  its checker's cover is never hit. The chunk walker sends a ticket only to an engine
+  reported idle, and the engine of a ticket held in the slice is idle (`hw_inf_sva`), so
+  the head leaves in the cycle after it arrives. In `test_inflate_four_jobs` and
+  `test_inflate_engines_out_of_order` each of the 35 tickets stayed one cycle at the head,
+  and none arrived while another was there.
 - A killed command behind a live one in hw_dec's command slice waits until the live one is
   taken, so its teardown depends on the earlier job moving.
 - Tickets take one more cycle to reach their inflate engine, and a ticket for a busy
@@ -293,7 +294,3 @@ staging output line FIFO.
 - The CI command (`make lint elab test coverage formal mutants`) has not been timed end to
   end on an idle machine. Its coverage-instrumented simulator builds take about 20 minutes,
   so the run is expected to exceed the half-hour aim.
-- `make rate` and the planted-fault runs are meant to build their simulators without
-  coverage (`RTL_COVERAGE = 0` in `dv/tb/Makefile`), but the setting does not reach the
-  recursive make that builds them, so they are built with coverage. Their results are
-  unaffected. Only the build time is longer.
