@@ -276,8 +276,14 @@ patches of earlier groups because groups are read in order from 0. The entries o
 window whose index falls in the group are its patches and their number gives the next
 group's first ordinal. In the next cycle the window is turned to start at lane 0 and a
 four-level expansion network, the compactor run backwards, moves each patch up to the lane
-of its index. Each patched lane ORs its patch into the difference, and the first level of
-the sum tree adds the base, so every patch of a group is applied in the same cycle.
+of its index. Each patched lane ORs its patch into the difference, and the running-sum
+stage adds the base, so every patch of a group is applied in the same cycle.
+
+For layout, hw_dec is divided at existing pipeline registers, so that each part is timed
+from flops or ports to flops or ports. The write compactor (``hw_dec_patch_pack``), the
+patch table (``hw_dec_patch``), the patch merge with the lane inputs (``hw_dec_merge``),
+each tree level (``hw_dec_delta_level``) and the running sum (``hw_dec_delta_run``) are
+separate modules.
 
 hw_dec checks each value against the output width, counts values against the job's count,
 and drops the value whose index equals the count and all after it. Values leave on

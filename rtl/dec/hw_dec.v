@@ -226,10 +226,22 @@ module hw_dec (
     op_doff_s2
   };
 
-  // patch table on the buffer read path
-  wire [LANES_W-1:0] patch_data_s2;
+  // patch list, written from the header unit and read beside the buffer
+  localparam PT_LANE_W = 4;
+  localparam PT_ENTRY_W = PT_LANE_W + HW_VALUE_W;
+  localparam PT_WRITE_W = PT_INDEX_W + HW_VALUE_W;
 
-  hw_dec_patch u_patch (
+  wire step_valid;
+  wire step_half;
+  wire step_clear;
+  wire [PT_ORDINAL_W-1:0] step_first;
+  wire [HW_LANES-1:0] step_lanes;
+  wire [HW_LANES*PT_WRITE_W-1:0] step_entries;
+  wire [HW_LANES-1:0] patch_valid_s2;
+  wire [PT_LANE_W-1:0] patch_shift_s2;
+  wire [HW_LANES*PT_ENTRY_W-1:0] patch_entries_s2;
+
+  hw_dec_patch_pack u_patch_pack (
       .clk          (clk),
       .rst_n        (rst_n),
       .pt_wr_valid  (pt_wr_valid),
@@ -239,11 +251,66 @@ module hw_dec (
       .pt_wr_ordinal(pt_wr_ordinal),
       .pt_wr_index  (pt_wr_index),
       .pt_wr_value  (pt_wr_value),
-      .look_en_s1   (rb_rd_en),
-      .look_half_s1 (rb_rd_half),
-      .look_group_s1(rb_rd_group),
-      .op_patched_s2(op_patched_s2),
-      .patch_data_s2(patch_data_s2)
+      .step_valid   (step_valid),
+      .step_half    (step_half),
+      .step_clear   (step_clear),
+      .step_first   (step_first),
+      .step_lanes   (step_lanes),
+      .step_entries (step_entries)
+  );
+
+  hw_dec_patch u_patch (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .step_valid      (step_valid),
+      .step_half       (step_half),
+      .step_clear      (step_clear),
+      .step_first      (step_first),
+      .step_lanes      (step_lanes),
+      .step_entries    (step_entries),
+      .look_en_s1      (rb_rd_en),
+      .look_half_s1    (rb_rd_half),
+      .look_group_s1   (rb_rd_group),
+      .patch_valid_s2  (patch_valid_s2),
+      .patch_shift_s2  (patch_shift_s2),
+      .patch_entries_s2(patch_entries_s2)
+  );
+
+  // lane inputs with their patches merged
+  wire lane_valid_s3;
+  wire lane_delta_s3;
+  wire lane_first_group_s3;
+  wire lane_patched_s3;
+  wire [HW_VALUE_W-1:0] lane_base_s3;
+  wire [LANES_W-1:0] lane_data_s3;
+  wire [META_W-1:0] lane_meta_s3;
+
+  hw_dec_merge #(
+      .META_W(META_W)
+  ) u_merge (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .patch_valid_s2     (patch_valid_s2),
+      .patch_shift_s2     (patch_shift_s2),
+      .patch_entries_s2   (patch_entries_s2),
+      .op_valid_s2        (op_valid_s2),
+      .op_repeat_s2       (op_repeat_s2),
+      .op_delta_s2        (op_delta_s2),
+      .op_patched_s2      (op_patched_s2),
+      .op_fixed_s2        (op_fixed_s2),
+      .op_first_group_s2  (op_first_group_s2),
+      .op_count_s2        (op_count_s2),
+      .op_value_s2        (op_value_s2),
+      .op_step_s2         (op_step_s2),
+      .op_meta_s2         (op_meta_s2),
+      .rb_rd_data         (rb_rd_data),
+      .lane_valid_s3      (lane_valid_s3),
+      .lane_delta_s3      (lane_delta_s3),
+      .lane_first_group_s3(lane_first_group_s3),
+      .lane_patched_s3    (lane_patched_s3),
+      .lane_base_s3       (lane_base_s3),
+      .lane_data_s3       (lane_data_s3),
+      .lane_meta_s3       (lane_meta_s3)
   );
 
   // partial-sum tree and running sum
@@ -254,23 +321,18 @@ module hw_dec (
   hw_dec_delta #(
       .META_W(META_W)
   ) u_delta (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .op_valid_s2      (op_valid_s2),
-      .op_repeat_s2     (op_repeat_s2),
-      .op_delta_s2      (op_delta_s2),
-      .op_patched_s2    (op_patched_s2),
-      .op_fixed_s2      (op_fixed_s2),
-      .op_first_group_s2(op_first_group_s2),
-      .op_count_s2      (op_count_s2),
-      .op_value_s2      (op_value_s2),
-      .op_step_s2       (op_step_s2),
-      .op_meta_s2       (op_meta_s2),
-      .rb_rd_data       (rb_rd_data),
-      .patch_data_s2    (patch_data_s2),
-      .sum_valid_s8     (sum_valid_s8),
-      .sum_data_s8      (sum_data_s8),
-      .sum_meta_s8      (sum_meta_s8)
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .lane_valid_s3      (lane_valid_s3),
+      .lane_delta_s3      (lane_delta_s3),
+      .lane_first_group_s3(lane_first_group_s3),
+      .lane_patched_s3    (lane_patched_s3),
+      .lane_base_s3       (lane_base_s3),
+      .lane_data_s3       (lane_data_s3),
+      .lane_meta_s3       (lane_meta_s3),
+      .sum_valid_s8       (sum_valid_s8),
+      .sum_data_s8        (sum_data_s8),
+      .sum_meta_s8        (sum_meta_s8)
   );
 
   // width and count faults

@@ -110,7 +110,7 @@ module hw_dec_seq_miter (
 
   // Handshakes and busy flags are compared in every cycle. A field is compared in the cycles
   // its valid is high, because the decode unit loads the stage-one fields only into
-  // registers enabled by op_valid_s2 (hw_dec.v, hw_dec_delta.v).
+  // registers enabled by op_valid_s2 (hw_dec.v, hw_dec_merge.v).
   wire gold_read = gold_out[1];
   wire gold_release = gold_out[8];
   wire gold_issue = gold_out[10];
