@@ -212,10 +212,26 @@ run on the design before the register slices gave 1,463,486 cells and +751.9 ps.
 path across units was the kill chain from the job table through hw_flt into hw_dec's
 output queue (+780.0 ps), and hw_dec's patch table alone was 176,429 cells. The register
 slices remove every such path, and `make elab` finds no unit input that reaches a unit
-output through logic. The patch table now takes 28,370 cells in a flat Yosys
-`synth -noabc` (`yosys -p "read_slang -F rtl/hw_orc.f --top hw_dec_patch; synth -noabc
--flatten -top hw_dec_patch; stat"`, 177,492 before); in the flow its register banks and
-routing network form one 70,809-cell submodule.
+output through logic. Before hw_dec was divided for layout, its whole patch path took
+28,370 cells in a flat Yosys `synth -noabc` (177,492 before the patch table was rebuilt),
+and in the flow it formed one 70,809-cell submodule.
+
+hw_dec is now divided at its pipeline registers into the modules below, and the run above
+predates the division. Each module was synthesized on its own with
+`make -C syn unit TOP=<module> PARAMS='<parameters>'` and timed with the 900 ps port
+budget. The modules that carry the tree's side fields were given `META_W=146`, the width
+in hw_dec, and each tree level was run with its `LEVEL`.
+
+| Module | Contents | Cells | Worst slack (ps) |
+| --- | --- | --- | --- |
+| hw_dec_patch_pack | write compactor and step registers | 13,462 | +905.5 |
+| hw_dec_patch | write turn, patch table and window read | 37,964 | +1,167.6 |
+| hw_dec_merge | window turn, spread, patch merge and lane inputs | 25,745 | +678.1 |
+| hw_dec_delta_level, LEVEL=0 | tree level 1 | 13,305 | +1,389.4 |
+| hw_dec_delta_level, LEVEL=1 | tree level 2 | 12,511 | +1,363.7 |
+| hw_dec_delta_level, LEVEL=2 | tree level 3 | 11,724 | +1,272.7 |
+| hw_dec_delta_level, LEVEL=3 | tree level 4 | 11,645 | +1,379.9 |
+| hw_dec_delta_run | running sum | 11,319 | +1,026.7 |
 
 The flow's memory limit is raised to 8,192 bits in `syn/config.mk`, because two flop
 arrays outside the RAM wrappers are above 4,096 bits: the chunk walker's line FIFO and the
@@ -228,8 +244,7 @@ staging output line FIFO.
   have not been built or run.
 - Partition sizes. The aim is that the hardest logic of every unit can be laid out in
   partitions of about 40,000 cells. These submodules are above it (`make synth`): hw_hdr's window
-  (65,691) and patch list (49,253), hw_dec's patch table (70,809) and delta tree (62,288),
-  and one inflate engine as a whole (74,136, its decoder alone 35,994). A unit synthesis of
+  (65,691) and patch list (49,253), and one inflate engine as a whole (74,136, its decoder alone 35,994). A unit synthesis of
   hw_job put its read streamer at 41,270 cells, of which the return queue is 15,245 cells
   of flops.
 - hw_stg takes every producer line through a two-entry register slice (`hw_skid`, 1,033
