@@ -52,6 +52,9 @@ module hw_dec (
 
   localparam PT_ORDINAL_W = 5;
   localparam PT_INDEX_W = 9;
+  localparam PT_LANE_W = 4;
+  localparam PT_ENTRY_W = PT_LANE_W + HW_VALUE_W;
+  localparam PT_WRITE_W = PT_INDEX_W + HW_VALUE_W;
 
   input wire clk;
   input wire rst_n;
@@ -227,10 +230,6 @@ module hw_dec (
   };
 
   // patch list, written from the header unit and read beside the buffer
-  localparam PT_LANE_W = 4;
-  localparam PT_ENTRY_W = PT_LANE_W + HW_VALUE_W;
-  localparam PT_WRITE_W = PT_INDEX_W + HW_VALUE_W;
-
   wire step_valid;
   wire step_half;
   wire step_clear;
