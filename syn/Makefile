@@ -22,6 +22,9 @@ PARTITIONS ?= \
   stg_ecc:hw_stg_ecc:8 \
   hdr_parse:hw_hdr_parse:20 \
   hdr_unpack:hw_hdr_unpack:25 \
+  dec_delta0:hw_dec_delta_level:7:LEVEL=0,META_W=146 \
+  dec_run:hw_dec_delta_run:7:META_W=146 \
+  dec_merge:hw_dec_merge:6:META_W=146 \
   flt_sel:hw_flt_sel:8 \
   flt_compact:hw_flt_compact:14 \
   flt_pack:hw_flt_pack:30 \

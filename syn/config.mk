@@ -45,6 +45,9 @@ export POST_SYNTH_TCL = $(SYN_DIR)/timing.tcl
 # layout
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.55
+# placement without timing-driven passes, to save run time; repair_timing still runs after
+# clock tree synthesis and global routing
+export GPL_TIMING_DRIVEN ?= 0
 export HOLD_SLACK_MARGIN ?= 10
 export SETUP_SLACK_MARGIN ?= 0
 export POST_FINAL_REPORT_TCL = $(SYN_DIR)/pnr_report.tcl
