@@ -263,7 +263,7 @@ staging output line FIFO.
   assignments without `?:` are not counted, so files such as `rtl/hw_orc.v`,
   `rtl/job/hw_job.v` and `rtl/lib/hw_skid.v` have no coverage points.
 - The missed lines include the `default` arms of fully decoded state machines
-  (`hw_chk.v`, `hw_chk_rd.v`, `hw_flt_bmi.v`, `hw_job_fetch.v`) and the `code_bits`
+  (`hw_chk_walk.v`, `hw_chk_rd.v`, `hw_flt_bmi.v`, `hw_job_fetch.v`) and the `code_bits`
   function of `hw_hdr_patch.v` and `hw_hdr_unpack.v`, which runs only at elaboration. No
   input reaches them. They are kept: the `default` arms return each state machine to idle
   from an encoding no input can produce, and `code_bits` sizes the field extractors. They
