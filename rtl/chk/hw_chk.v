@@ -51,7 +51,6 @@ module hw_chk #(
   // shared definitions, not all of them used here
   /* verilator lint_off UNUSEDPARAM */
   `include "hw_orc_defs.vh"
-  `include "hw_err.vh"
   /* verilator lint_on UNUSEDPARAM */
 
   input wire clk;
