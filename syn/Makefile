@@ -17,6 +17,7 @@ ORFS = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/config.mk
 PARTITIONS ?= \
   inf_decode:hw_inf_decode:40 \
   inf_copy:hw_inf_copy:40 \
+  chk_walk:hw_chk_walk:14 \
   stg_page:hw_stg_page:40 \
   stg_oq:hw_stg_oq:40 \
   stg_ecc:hw_stg_ecc:8 \
