@@ -133,6 +133,8 @@ hw_inf holds eight engines. hw_chk hands a compressed chunk to an idle engine wi
 ticket (``tk_*``: engine, slot, body address and length, chunk-size limit, header offset).
 Tickets pass a two-entry register slice, so ``tk_ready`` comes from a flop, and from the
 cycle after a ticket is taken its engine is no longer reported idle and its slot is busy.
+``inf_idle`` and ``inf_busy`` are registers loaded from the state that the engines and the
+slice take at the same clock edge, so they follow that state without a cycle of delay.
 The engine fetches the body through its own read client (1 + engine) into an input FIFO
 of at least two bursts, decodes raw Deflate stored, fixed and dynamic blocks, and writes
 its output as 128-byte lines to its staging producer port (1 + engine). A literal/length
@@ -141,7 +143,8 @@ for codes longer than the table index. Each entry holds the total bits the symbo
 consumes, and the table RAM's address register is the only register in the bit-pointer
 loop. Matches copy up to 8 bytes per cycle from a 32 KiB one-port history of 16-byte lines.
 Errors are reported on ``inf_err_*`` with the stream offset of the fault, and a killed
-chunk is closed with an empty ``pl_last`` line.
+chunk is closed with an empty ``pl_last`` line. Each engine's lines leave through a
+two-entry register slice, so ``pl_valid`` and the line come from flops.
 
 Staging (hw_stg)
 ----------------

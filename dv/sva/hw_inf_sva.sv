@@ -33,6 +33,22 @@ module hw_inf_sva (
   a_tk_idle :
   assert property (@(posedge clk) disable iff (!rst_n) tk_valid && tk_ready |-> inf_idle[tk_engine]);
 
+  // the idle and busy registers match the engine and slice state of the same cycle
+  logic [3:0] busy_state;
+
+  always_comb begin
+    busy_state = '0;
+    for (int e = 0; e < ENGINES; e++) begin
+      if (!en_idle[e]) busy_state[en_slot[e*2+:2]] = 1'b1;
+      if (tk_held_q[e]) busy_state[tk_held_slot_q[e]] = 1'b1;
+    end
+  end
+
+  a_idle_state :
+  assert property (@(posedge clk) disable iff (!rst_n) inf_idle == (en_idle & ~tk_held_q));
+  a_busy_state :
+  assert property (@(posedge clk) disable iff (!rst_n) inf_busy == busy_state);
+
   // a ticket waits in the slice for an idle engine that no other ticket holds
   a_tk_once :
   assert property (@(posedge clk) disable iff (!rst_n) tk_valid && tk_ready |-> !tk_held_q[tk_engine]);

@@ -119,12 +119,22 @@ module hw_inf (
 
   // an engine whose ticket waits in the slice is reported busy, not idle
   wire [HW_ENGINES-1:0] en_idle;
+  wire [HW_ENGINES-1:0] en_idle_next;
   wire [HW_ENGINES*HW_SLOT_W-1:0] en_slot;
   wire [HW_ENGINES-1:0] en_start;
   reg [HW_ENGINES-1:0] tk_held_q;
   reg [HW_SLOT_W-1:0] tk_held_slot_q[0:HW_ENGINES-1];
+  reg [HW_ENGINES-1:0] tk_load;
+  reg [HW_ENGINES-1:0] tk_held_next;
 
   assign tk_out_ready = en_idle[tk_out_engine];
+
+  always @(*) begin
+    for (n = 0; n < HW_ENGINES; n = n + 1) begin
+      tk_load[n] = tk_take && (tk_engine == n[2:0]);
+      tk_held_next[n] = tk_load[n] || (tk_held_q[n] && !en_start[n]);
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -133,35 +143,51 @@ module hw_inf (
         tk_held_slot_q[n] <= {HW_SLOT_W{1'b0}};
       end
     end else begin
+      tk_held_q <= tk_held_next;
       for (n = 0; n < HW_ENGINES; n = n + 1) begin
-        if (tk_take && (tk_engine == n[2:0])) begin
-          tk_held_q[n] <= 1'b1;
+        if (tk_load[n]) begin
           tk_held_slot_q[n] <= tk_slot;
-        end else if (en_start[n]) begin
-          tk_held_q[n] <= 1'b0;
         end
       end
     end
   end
 
-  assign inf_idle = en_idle & ~tk_held_q;
-
-  // busy per slot, from the engine state and held ticket registers
-  reg [HW_SLOTS-1:0] inf_busy_any;
+  // idle and busy flags, loaded from the state that the engines and the slice take at this
+  // edge, so that they change in the same cycle as that state and no later
+  reg [  HW_SLOTS-1:0] inf_busy_next;
+  reg [ HW_SLOT_W-1:0] en_slot_next;
+  reg [ HW_SLOT_W-1:0] tk_held_slot_next;
+  reg [HW_ENGINES-1:0] inf_idle_q;
+  reg [  HW_SLOTS-1:0] inf_busy_q;
 
   always @(*) begin
-    inf_busy_any = {HW_SLOTS{1'b0}};
+    inf_busy_next = {HW_SLOTS{1'b0}};
+    en_slot_next = {HW_SLOT_W{1'b0}};
+    tk_held_slot_next = {HW_SLOT_W{1'b0}};
     for (n = 0; n < HW_ENGINES; n = n + 1) begin
-      if (!en_idle[n]) begin
-        inf_busy_any[en_slot[n*HW_SLOT_W+:HW_SLOT_W]] = 1'b1;
+      en_slot_next = en_start[n] ? tk_out_slot : en_slot[n*HW_SLOT_W+:HW_SLOT_W];
+      tk_held_slot_next = tk_load[n] ? tk_slot : tk_held_slot_q[n];
+      if (!en_idle_next[n]) begin
+        inf_busy_next[en_slot_next] = 1'b1;
       end
-      if (tk_held_q[n]) begin
-        inf_busy_any[tk_held_slot_q[n]] = 1'b1;
+      if (tk_held_next[n]) begin
+        inf_busy_next[tk_held_slot_next] = 1'b1;
       end
     end
   end
 
-  assign inf_busy = inf_busy_any;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      inf_idle_q <= {HW_ENGINES{1'b1}};
+      inf_busy_q <= {HW_SLOTS{1'b0}};
+    end else begin
+      inf_idle_q <= en_idle_next & ~tk_held_next;
+      inf_busy_q <= inf_busy_next;
+    end
+  end
+
+  assign inf_idle = inf_idle_q;
+  assign inf_busy = inf_busy_q;
 
   // error reports, one per cycle, round robin over the waiting engines
   wire [HW_ENGINES-1:0] en_err_valid;
@@ -231,6 +257,7 @@ module hw_inf (
           .en_hdr_off   (tk_out_hdr_off),
           .job_kill     (job_kill),
           .en_idle      (en_idle[e]),
+          .en_idle_next (en_idle_next[e]),
           .en_slot_q    (en_slot[e*HW_SLOT_W+:HW_SLOT_W]),
           .rd_req_valid (rd_req_valid[e]),
           .rd_req_ready (rd_req_ready[e]),

@@ -9,6 +9,7 @@ module hw_inf_engine (
     en_hdr_off,
     job_kill,
     en_idle,
+    en_idle_next,
     en_slot_q,
     rd_req_valid,
     rd_req_ready,
@@ -53,6 +54,7 @@ module hw_inf_engine (
   input wire [HW_SOFF_W-1:0] en_hdr_off;
   input wire [HW_SLOTS-1:0] job_kill;
   output wire en_idle;
+  output wire en_idle_next;
   output wire [HW_SLOT_W-1:0] en_slot_q;
   output wire rd_req_valid;
   input wire rd_req_ready;
@@ -108,6 +110,8 @@ module hw_inf_engine (
   wire fe_drop = en_kill;
   wire fe_stop = en_abort;
   wire cp_flush = en_start || en_abort;
+  wire en_stop_done = !en_err_pend_q && (fe_quiet || en_kill) && ln_empty;
+  wire en_finish_done = ln_empty && fe_quiet;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -142,12 +146,12 @@ module hw_inf_engine (
           if (en_kill || en_err_grant) begin
             en_err_pend_q <= 1'b0;
           end
-          if (!en_err_pend_q && (fe_quiet || en_kill) && ln_empty) begin
+          if (en_stop_done) begin
             en_state_q <= E_IDLE;
           end
         end
         default: begin
-          if (ln_empty && fe_quiet) begin
+          if (en_finish_done) begin
             en_state_q <= E_IDLE;
           end
         end
@@ -156,6 +160,11 @@ module hw_inf_engine (
   end
 
   assign en_idle = (en_state_q == E_IDLE);
+
+  // idle after this edge, so that hw_inf can register its idle and busy flags
+  assign en_idle_next = en_idle ? !en_start :
+      (((en_state_q == E_STOP) && en_stop_done) || ((en_state_q == E_FINISH) && en_finish_done));
+
   assign en_slot_q = en_slot_r;
   assign en_err_valid = en_err_pend_q;
   assign en_err_code = en_err_code_q;

@@ -44,9 +44,8 @@ module hw_inf_line (
   reg [HW_LINE_W-1:0] ln_line_q;
   reg [HW_LINE_BYTES_W-1:0] ln_fill_q;
   reg ln_close_q;
-  wire ln_fifo_ready;
-  wire [1:0] ln_fifo_count;
-  wire [ENTRY_W-1:0] ln_fifo_out;
+  wire ln_slice_ready;
+  wire [ENTRY_W-1:0] ln_slice_out;
 
   wire [HW_LINE_BYTES_W:0] ln_total = {1'b0, ln_fill_q} + {{(HW_LINE_BYTES_W - 3) {1'b0}}, in_count};
   wire ln_full = (ln_fill_q == FULL);
@@ -83,7 +82,7 @@ module hw_inf_line (
   wire ln_take = in_push && !ln_close_q;
   wire ln_push_data = ln_take && !in_last && (ln_full || ln_spill) && (in_count != 4'd0);
   wire ln_push_last = ln_take && in_last;
-  wire ln_push_close = ln_close_q && ln_fifo_ready;
+  wire ln_push_close = ln_close_q && ln_slice_ready;
   wire ln_push = ln_push_data || ln_push_last || ln_push_close;
   wire [ENTRY_W-1:0] ln_entry = ln_push_close ? {{HW_LINE_W{1'b0}}, {HW_LINE_BYTES_W{1'b0}}, 1'b1} :
       (ln_push_last ? {ln_last_line, ln_fill_q, 1'b1} :
@@ -120,28 +119,25 @@ module hw_inf_line (
     end
   end
 
-  hw_fifo #(
-      .WIDTH  (ENTRY_W),
-      .DEPTH  (2),
-      .DEPTH_W(1)
-  ) u_out_fifo (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .fifo_flush(1'b0),
-      .in_valid  (ln_push),
-      .in_ready  (ln_fifo_ready),
-      .in_data   (ln_entry),
-      .out_valid (pl_valid),
-      .out_ready (pl_ready),
-      .out_data  (ln_fifo_out),
-      .fifo_count(ln_fifo_count)
+  // lines leave through a register slice, so the port is driven from flops
+  hw_skid #(
+      .WIDTH(ENTRY_W)
+  ) u_out_slice (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (ln_push),
+      .in_ready (ln_slice_ready),
+      .in_data  (ln_entry),
+      .out_valid(pl_valid),
+      .out_ready(pl_ready),
+      .out_data (ln_slice_out)
   );
 
-  assign pl_data = ln_fifo_out[ENTRY_W-1-:HW_LINE_W];
-  assign pl_bytes = ln_fifo_out[1+:HW_LINE_BYTES_W];
-  assign pl_last = ln_fifo_out[0];
-  assign ln_room = ln_fifo_ready && !ln_close_q;
-  assign ln_empty = (ln_fifo_count == 2'd0) && !ln_close_q;
-  assign ln_last_pushed = (ln_push_last || ln_push_close) && ln_fifo_ready;
+  assign pl_data = ln_slice_out[ENTRY_W-1-:HW_LINE_W];
+  assign pl_bytes = ln_slice_out[1+:HW_LINE_BYTES_W];
+  assign pl_last = ln_slice_out[0];
+  assign ln_room = ln_slice_ready && !ln_close_q;
+  assign ln_empty = !pl_valid && !ln_close_q;
+  assign ln_last_pushed = (ln_push_last || ln_push_close) && ln_slice_ready;
 
 endmodule
