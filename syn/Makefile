@@ -10,7 +10,7 @@ export TMPDIR := /tmp
 comma := ,
 ORFS = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/config.mk
 
-.PHONY: synth unit pnr pnr-report
+.PHONY: synth unit ports pnr pnr-report
 
 # layout partitions as name:module:core utilization in percent[:NAME=VALUE,...], each laid out
 # on its own. A partition with many ports gets a low utilization, so that its pins fit the edge.
@@ -66,3 +66,9 @@ pnr-%:
 	cd $(PNR_DIR)/$* && $(ORFS) TOP=$(call partition_field,$*,2) \
 	  CORE_UTILIZATION=$(call partition_field,$*,3) PARAMS="$(subst $(comma), ,$(call partition_field,$*,4))" do-finish
 	-$(PYTHON) pnr_report.py $(PNR_DIR)/$*
+
+# port paths of a unit synthesis, timed against the interface budget at the slow corner
+ports:
+	@test -n "$(TOP)" || { echo "usage: make ports TOP=<module>"; exit 1; }
+	TOP=$(TOP) RUN=$(BUILD_DIR)/$(TOP) PLATFORM_DIR=$(FLOW_HOME)/platforms/asap7 \
+	  openroad -no_init -threads 1 -exit ports.tcl
