@@ -98,12 +98,22 @@ slot is dropped when it is granted. The client must be able to take the whole bu
 it asks. Data returns per client in
 request order on the shared ``rd_data`` / ``rd_data_last`` bus with ``rd_data_valid[c]``
 and ``rd_data_ready[c]``, one beat per cycle in all. Beats of all clients leave through one
-in-order delivery queue of ``HW_RD_SKID`` entries. The engines and the bitmap reader
-always take their beats, but the stream client can stall, so a stream beat is picked only
-while hw_chk signals on ``rd_stream_room`` that it can hold every beat that may be in
-flight. A stalled stream can then never hold the queue against an engine that the head
-chunk waits for. An ``RRESP`` error is reported to the
+in-order delivery queue of ``HW_RD_SKID - 1`` entries and an output register, which drives
+``rd_data_valid``, ``rd_data`` and ``rd_data_last`` from flops. At most ``HW_RD_SKID``
+beats are between select and the clients, the output register included. The engines and
+the bitmap reader always take their beats, but the stream client can stall, so a stream
+beat is picked only while hw_chk signals on ``rd_stream_room`` that it can hold every beat
+that may be in flight. A stalled stream can then never hold the queue against an engine
+that the head chunk waits for. An ``RRESP`` error is reported to the
 job table when the beat lands. The beat is still delivered.
+
+A beat that completes a landing line is presented to its client six cycles after it is
+accepted on the read data channel, when no other beat is waiting ahead of it. The output
+register accounts for one of these cycles. The job table announces each kill one cycle
+ahead on an internal ``job_kill_next``, and the streamer uses it to drop a killed job's
+beats at the head of the queue and to withdraw one held in the output register. No beat
+is therefore presented while the kill of its slot is high, and a withdrawn beat gets no
+handshake.
 
 The landing buffer is 16 KiB in one-port RAM, organised as 128 lines of two beats used in
 alternate read and write cycles, so that it sustains one beat in and one beat out per

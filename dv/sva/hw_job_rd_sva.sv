@@ -12,6 +12,7 @@ module hw_job_rd_sva (
     input wire rd_data_last,
     input wire [3:0] rd_bmi_open,
     input wire [3:0] job_kill,
+    input wire [3:0] job_kill_next,
     input wire [3:0] m_axi_arid,
     input wire [39:0] m_axi_araddr,
     input wire [7:0] m_axi_arlen,
@@ -41,7 +42,7 @@ module hw_job_rd_sva (
     input wire [9:0] del_push_ready,
     input wire outq_push,
     input wire outq_push_ready,
-    input wire outq_killed,
+    input wire [1:0] out_job,
     input wire r_valid,
     input wire r_id_ok,
     input wire [9:0] held_valid,
@@ -58,11 +59,30 @@ module hw_job_rd_sva (
   // previous-cycle payloads
   reg [ 51:0] ar_payload_q;
   reg [512:0] data_payload_q;
+  reg [  1:0] out_job_q;
 
   always @(posedge clk) begin
     ar_payload_q   <= {m_axi_arid, m_axi_araddr, m_axi_arlen};
     data_payload_q <= {rd_data, rd_data_last};
+    out_job_q      <= out_job;
   end
+
+  // the job table raises a kill only after announcing it on job_kill_next
+  reg [3:0] kill_next_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      kill_next_q <= 4'd0;
+    end else begin
+      kill_next_q <= job_kill_next;
+    end
+  end
+
+  kill_announced :
+  assert property (@(posedge clk) disable iff (!rst_n) (job_kill & ~kill_next_q) == 4'd0);
+
+  kill_next_held :
+  assert property (@(posedge clk) disable iff (!rst_n) (job_kill & ~job_kill_next) == 4'd0);
 
   // address channel
   ar_hold :
@@ -146,7 +166,7 @@ module hw_job_rd_sva (
       data_hold :
       assert property (@(posedge clk) disable iff (!rst_n)
         rd_data_valid[g] && !rd_data_ready[g] |=>
-          (rd_data_valid[g] && ({rd_data, rd_data_last} == data_payload_q)) || outq_killed);
+          (rd_data_valid[g] && ({rd_data, rd_data_last} == data_payload_q)) || job_kill[out_job_q]);
 
       if (g == 9) begin : g_bitmap
         bitmap_open :
@@ -163,7 +183,7 @@ module hw_job_rd_sva (
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(rd_data_valid));
 
   data_not_killed :
-  assert property (@(posedge clk) disable iff (!rst_n) (|rd_data_valid) |-> !outq_killed);
+  assert property (@(posedge clk) disable iff (!rst_n) (|rd_data_valid) |-> !job_kill[out_job]);
 
   // landing slot classes
   function automatic [4:0] count_class(input [15:0] alloc, input [63:0] client, input [1:0] cls);
@@ -236,6 +256,7 @@ bind hw_job_rd hw_job_rd_sva u_sva (
     .rd_data_last(rd_data_last),
     .rd_bmi_open(rd_bmi_open),
     .job_kill(job_kill),
+    .job_kill_next(job_kill_next),
     .m_axi_arid(m_axi_arid),
     .m_axi_araddr(m_axi_araddr),
     .m_axi_arlen(m_axi_arlen),
@@ -282,7 +303,7 @@ bind hw_job_rd hw_job_rd_sva u_sva (
     .del_push_ready(u_land.rd_del_in_ready),
     .outq_push(u_land.rd_push),
     .outq_push_ready(u_land.rd_outq_in_ready),
-    .outq_killed(u_land.rd_outq_killed),
+    .out_job(u_land.rd_out_job_q),
     .r_valid(u_land.rd_r_valid_q),
     .r_id_ok(u_land.rd_r_id_ok),
     .held_valid(u_req.rd_held_valid),

@@ -314,6 +314,7 @@ module hw_job #(
   wire [HW_SLOTS*HW_ALIGN_ADDR_W-1:0] job_bmo_addr;
 
   // read streamer
+  wire [HW_SLOTS-1:0] job_kill_next;
   wire [HW_SLOTS-1:0] rd_bmi_open;
   wire [HW_SLOTS-1:0] rd_busy;
   wire rd_err_valid;
@@ -443,6 +444,7 @@ module hw_job #(
       .job_bmo_addr(job_bmo_addr),
       .job_bmo_en(job_bmo_en),
       .job_kill(job_kill),
+      .job_kill_next(job_kill_next),
       .js_valid(js_valid),
       .js_ready(js_ready),
       .js_slot(js_slot),
@@ -526,6 +528,7 @@ module hw_job #(
       .rd_data_last(rd_data_last),
       .rd_bmi_open(rd_bmi_open),
       .job_kill(job_kill),
+      .job_kill_next(job_kill_next),
       .rd_busy(rd_busy),
       .rd_err_valid(rd_err_valid),
       .rd_err_slot(rd_err_slot),

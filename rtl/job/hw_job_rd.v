@@ -13,6 +13,7 @@ module hw_job_rd (
     rd_data_last,
     rd_bmi_open,
     job_kill,
+    job_kill_next,
     rd_busy,
     rd_err_valid,
     rd_err_slot,
@@ -58,6 +59,7 @@ module hw_job_rd (
 
   // teardown and errors
   input wire [HW_SLOTS-1:0] job_kill;
+  input wire [HW_SLOTS-1:0] job_kill_next;
   output wire [HW_SLOTS-1:0] rd_busy;
   output wire rd_err_valid;
   output wire [HW_SLOT_W-1:0] rd_err_slot;
@@ -146,6 +148,7 @@ module hw_job_rd (
       .rd_data(rd_data),
       .rd_data_last(rd_data_last),
       .job_kill(job_kill),
+      .job_kill_next(job_kill_next),
       .rd_req_busy(rd_req_busy),
       .rd_busy(rd_busy),
       .rd_err_valid(rd_err_valid),

@@ -17,6 +17,7 @@ module hw_job_rd_land (
     rd_data,
     rd_data_last,
     job_kill,
+    job_kill_next,
     rd_req_busy,
     rd_busy,
     rd_err_valid,
@@ -42,7 +43,7 @@ module hw_job_rd_land (
   localparam LINE_ADDR_W = 7;
   localparam CLIENT_FIFO_DEPTH = 16;
   localparam CLIENT_FIFO_W = 4;
-  localparam OUTQ_DEPTH = HW_RD_SKID;
+  localparam OUTQ_DEPTH = HW_RD_SKID - 1;
   localparam OUTQ_DEPTH_W = 3;
   localparam OUTQ_W = HW_DATA_W + HW_CLIENT_W + HW_SLOT_W + 1;
   localparam PIPE_CNT_W = 4;
@@ -72,6 +73,7 @@ module hw_job_rd_land (
 
   // teardown and errors
   input wire [HW_SLOTS-1:0] job_kill;
+  input wire [HW_SLOTS-1:0] job_kill_next;
   input wire [HW_SLOTS-1:0] rd_req_busy;
   output wire [HW_SLOTS-1:0] rd_busy;
   output wire rd_err_valid;
@@ -320,7 +322,13 @@ module hw_job_rd_land (
   reg rd_s1_two_q;
   reg [OUTQ_DEPTH_W:0] rd_inflight_q;
   wire [OUTQ_DEPTH_W:0] rd_outq_count;
-  wire rd_credit_ok = (rd_outq_count + rd_inflight_q) <= (OUTQ_DEPTH - 2);
+  reg [HW_CLIENTS-1:0] rd_out_valid_q;
+  wire rd_out_full = |rd_out_valid_q;
+
+  // The output register counts against the credit, so that no more than HW_RD_SKID beats are
+  // ever between select and the clients. hw_chk sizes its stream room on that number.
+  wire rd_credit_ok = (rd_outq_count + rd_inflight_q + {{OUTQ_DEPTH_W{1'b0}}, rd_out_full})
+      <= (HW_RD_SKID - 2);
 
   // a read lands in the cycle after select, so skip cycles whose port slot is taken by a
   // line write or by the second beat of the previous line
@@ -464,22 +472,7 @@ module hw_job_rd_land (
   wire [OUTQ_W-1:0] rd_outq_data;
   wire [HW_CLIENT_W-1:0] rd_outq_client = rd_outq_data[HW_SLOT_W+1+:HW_CLIENT_W];
   wire [HW_SLOT_W-1:0] rd_outq_job = rd_outq_data[1+:HW_SLOT_W];
-  wire rd_outq_killed = job_kill[rd_outq_job];
-  reg rd_outq_client_ready;
   wire rd_outq_pop;
-
-  always @(*) begin
-    rd_outq_client_ready = 1'b0;
-    for (c = 0; c < HW_CLIENTS; c = c + 1) begin
-      if (rd_outq_client == c[HW_CLIENT_W-1:0]) begin
-        rd_outq_client_ready = rd_data_ready[c];
-      end
-    end
-  end
-
-  // a killed beat is withdrawn without a handshake because rd_data carries no slot, and the
-  // client drops the job at the same edge
-  assign rd_outq_pop = rd_outq_valid && (rd_outq_killed || rd_outq_client_ready);
 
   hw_fifo #(
       .WIDTH  (OUTQ_W),
@@ -498,14 +491,43 @@ module hw_job_rd_land (
       .fifo_count(rd_outq_count)
   );
 
-  generate
-    for (g = 0; g < HW_CLIENTS; g = g + 1) begin : g_out
-      assign rd_data_valid[g] = rd_outq_valid && !rd_outq_killed && (rd_outq_client == g);
-    end
-  endgenerate
+  // output register
+  reg [HW_DATA_W-1:0] rd_out_data_q;
+  reg rd_out_last_q;
+  reg [HW_SLOT_W-1:0] rd_out_job_q;
 
-  assign rd_data = rd_outq_data[OUTQ_W-1-:HW_DATA_W];
-  assign rd_data_last = rd_outq_data[0];
+  // Kills are taken one cycle early from the job table, so that a beat of a killed job is
+  // dropped or withdrawn at the edge where job_kill rises. rd_data carries no slot, and the
+  // client drops the job at that edge without a handshake.
+  wire rd_outq_killed = job_kill_next[rd_outq_job];
+  wire rd_out_killed = job_kill_next[rd_out_job_q];
+  wire rd_out_taken = |(rd_out_valid_q & rd_data_ready);
+  wire rd_out_free = !rd_out_full || rd_out_taken || rd_out_killed;
+  wire rd_out_load = rd_outq_valid && !rd_outq_killed && rd_out_free;
+
+  assign rd_outq_pop = rd_outq_valid && (rd_outq_killed || rd_out_free);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_out_valid_q <= {HW_CLIENTS{1'b0}};
+    end else if (rd_out_free) begin
+      for (c = 0; c < HW_CLIENTS; c = c + 1) begin
+        rd_out_valid_q[c] <= rd_out_load && (rd_outq_client == c[HW_CLIENT_W-1:0]);
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rd_out_load) begin
+      rd_out_data_q <= rd_outq_data[OUTQ_W-1-:HW_DATA_W];
+      rd_out_last_q <= rd_outq_data[0];
+      rd_out_job_q  <= rd_outq_job;
+    end
+  end
+
+  assign rd_data_valid = rd_out_valid_q;
+  assign rd_data = rd_out_data_q;
+  assign rd_data_last = rd_out_last_q;
 
   // beats selected but not yet queued
   wire [OUTQ_DEPTH_W:0] rd_sel_count = rd_sel ? (rd_sel_two ? 2 : 1) : 0;
@@ -619,7 +641,8 @@ module hw_job_rd_land (
 
   always @(*) begin
     for (i = 0; i < HW_SLOTS; i = i + 1) begin
-      rd_busy_land[i] = (rd_pipe_count_q[i] != {PIPE_CNT_W{1'b0}});
+      rd_busy_land[i] = (rd_pipe_count_q[i] != {PIPE_CNT_W{1'b0}}) ||
+          (rd_out_full && (rd_out_job_q == i[HW_SLOT_W-1:0]));
       for (c = 0; c < LAND_SLOTS; c = c + 1) begin
         if (rd_lnd_alloc_q[c] && (rd_lnd_job_q[c] == i[HW_SLOT_W-1:0])) begin
           rd_busy_land[i] = 1'b1;

@@ -224,33 +224,25 @@ module hw_job_rd_req (
     end
   end
 
-  // read address queue
+  // read address slice, so that the channel is driven from flops
   wire rd_ar_valid;
   wire [AR_FIFO_W-1:0] rd_ar_data;
   wire [AR_FIFO_W-1:0] rd_ar_entry;
-  // queue level watched by the bound checker
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [1:0] rd_ar_count;
-  /* verilator lint_on UNUSEDSIGNAL */
   wire [3:0] rd_req_len = rd_req_beats_sel[3:0] - 4'd1;
 
   assign rd_ar_entry = {rd_req_client, rd_req_addr_sel, rd_req_len};
 
-  hw_fifo #(
-      .WIDTH  (AR_FIFO_W),
-      .DEPTH  (2),
-      .DEPTH_W(1)
-  ) u_ar_fifo (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .fifo_flush(1'b0),
-      .in_valid  (rd_alloc),
-      .in_ready  (rd_ar_fifo_ready),
-      .in_data   (rd_ar_entry),
-      .out_valid (rd_ar_valid),
-      .out_ready (m_axi_arready),
-      .out_data  (rd_ar_data),
-      .fifo_count(rd_ar_count)
+  hw_skid #(
+      .WIDTH(AR_FIFO_W)
+  ) u_ar_slice (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (rd_alloc),
+      .in_ready (rd_ar_fifo_ready),
+      .in_data  (rd_ar_entry),
+      .out_valid(rd_ar_valid),
+      .out_ready(m_axi_arready),
+      .out_data (rd_ar_data)
   );
 
   assign m_axi_arid = rd_ar_data[AR_FIFO_W-1-:HW_ID_W];

@@ -103,7 +103,9 @@ module hw_job_regs #(
   input wire [HW_RING_W-1:0] table_abort_ignored_index;
   input wire stg_ecc_fixed;
 
-  reg regs_ready_q;
+  reg aw_ready_q;
+  reg w_ready_q;
+  reg ar_ready_q;
 
   reg aw_full_q;
   reg [WORD_ADDR_W-1:0] aw_addr_q;
@@ -160,18 +162,9 @@ module hw_job_regs #(
   wire ecc_saturated;
   reg [HW_LITE_DATA_W-1:0] register_value;
 
-  // register bus ready after reset
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      regs_ready_q <= 1'b0;
-    end else begin
-      regs_ready_q <= 1'b1;
-    end
-  end
-
-  // write address and data holding
-  assign s_axil_awready = regs_ready_q && !aw_full_q;
-  assign s_axil_wready = regs_ready_q && !w_full_q;
+  // write address and data holding, each ready low in reset and then the inverse of its full flag
+  assign s_axil_awready = aw_ready_q;
+  assign s_axil_wready = w_ready_q;
   assign s_axil_bvalid = b_valid_q;
   assign s_axil_bresp = b_resp_q;
 
@@ -197,20 +190,30 @@ module hw_job_regs #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      aw_full_q <= 1'b0;
-      w_full_q  <= 1'b0;
-      b_valid_q <= 1'b0;
-      b_resp_q  <= RESP_OKAY;
+      aw_ready_q <= 1'b0;
+      aw_full_q  <= 1'b0;
+      w_ready_q  <= 1'b0;
+      w_full_q   <= 1'b0;
+      b_valid_q  <= 1'b0;
+      b_resp_q   <= RESP_OKAY;
     end else begin
       if (s_axil_awvalid && s_axil_awready) begin
-        aw_full_q <= 1'b1;
+        aw_ready_q <= 1'b0;
+        aw_full_q  <= 1'b1;
       end else if (write_go) begin
-        aw_full_q <= 1'b0;
+        aw_ready_q <= 1'b1;
+        aw_full_q  <= 1'b0;
+      end else begin
+        aw_ready_q <= !aw_full_q;
       end
       if (s_axil_wvalid && s_axil_wready) begin
-        w_full_q <= 1'b1;
+        w_ready_q <= 1'b0;
+        w_full_q  <= 1'b1;
       end else if (write_go) begin
-        w_full_q <= 1'b0;
+        w_ready_q <= 1'b1;
+        w_full_q  <= 1'b0;
+      end else begin
+        w_ready_q <= !w_full_q;
       end
       if (write_go) begin
         b_valid_q <= 1'b1;
@@ -232,7 +235,7 @@ module hw_job_regs #(
   end
 
   // read address holding
-  assign s_axil_arready = regs_ready_q && !ar_full_q;
+  assign s_axil_arready = ar_ready_q;
   assign s_axil_rvalid = r_valid_q;
   assign s_axil_rdata = r_data_q;
   assign s_axil_rresp = RESP_OKAY;
@@ -301,14 +304,19 @@ module hw_job_regs #(
   // read response
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      ar_ready_q <= 1'b0;
       ar_full_q <= 1'b0;
       ar_ram_wait_q <= 1'b0;
       r_valid_q <= 1'b0;
     end else begin
       if (s_axil_arvalid && s_axil_arready) begin
-        ar_full_q <= 1'b1;
+        ar_ready_q <= 1'b0;
+        ar_full_q  <= 1'b1;
       end else if ((read_go && !read_from_ring) || ar_ram_wait_q) begin
-        ar_full_q <= 1'b0;
+        ar_ready_q <= 1'b1;
+        ar_full_q  <= 1'b0;
+      end else begin
+        ar_ready_q <= !ar_full_q;
       end
       ar_ram_wait_q <= ram_read;
       if ((read_go && !read_from_ring) || ar_ram_wait_q) begin

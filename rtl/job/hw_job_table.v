@@ -30,6 +30,7 @@ module hw_job_table (
     job_bmo_addr,
     job_bmo_en,
     job_kill,
+    job_kill_next,
     js_valid,
     js_ready,
     js_slot,
@@ -148,6 +149,7 @@ module hw_job_table (
   output wire [HW_SLOTS*HW_ALIGN_ADDR_W-1:0] job_bmo_addr;
   output wire [HW_SLOTS-1:0] job_bmo_en;
   output wire [HW_SLOTS-1:0] job_kill;
+  output wire [HW_SLOTS-1:0] job_kill_next;
   output wire js_valid;
   input wire js_ready;
   output wire [HW_SLOT_W-1:0] js_slot;
@@ -327,6 +329,9 @@ module hw_job_table (
   assign job_bmo_addr = bmo_addr_q;
   assign job_bmo_en = bmo_en_q;
   assign job_kill = kill_q;
+
+  // set whenever kill_q will be set at the next edge, and while it is set
+  assign job_kill_next = kill_q | (doomed_q & started_q & ~torn_q);
 
   // occupancy
   assign alloc_slot = alloc_ptr_q[HW_SLOT_W-1:0];

@@ -76,7 +76,8 @@ module hw_job_wmux (
   localparam WQ_DEPTH = 8;
   localparam WQ_DEPTH_W = 3;
   localparam WFIFO_W = ENTRY_W + 1;
-  localparam WFIFO_DEPTH = 4;
+  localparam WDATA_SLOTS = 4;
+  localparam WFIFO_DEPTH = WDATA_SLOTS - 1;
   localparam WFIFO_DEPTH_W = 2;
   localparam BQ_DEPTH = 8;
   localparam BQ_DEPTH_W = 3;
@@ -170,7 +171,7 @@ module hw_job_wmux (
   reg wm_aw_valid_q;
   reg [SRC_W-1:0] wm_aw_src_q;
   reg [HW_ALIGN_ADDR_W-1:0] wm_aw_addr_q;
-  reg [BEATS_W-1:0] wm_aw_beats_q;
+  reg [BEATS_W-1:0] wm_aw_len_q;
   reg [HW_SLOT_W-1:0] wm_aw_slot_q;
   reg [OUTSTANDING_W-1:0] wm_outstanding_q;
   reg wm_rec_full_q;
@@ -238,13 +239,13 @@ module hw_job_wmux (
       wm_aw_valid_q <= 1'b0;
       wm_aw_src_q   <= SRC_OUTPUT;
       wm_aw_addr_q  <= {HW_ALIGN_ADDR_W{1'b0}};
-      wm_aw_beats_q <= {BEATS_W{1'b0}};
+      wm_aw_len_q   <= {BEATS_W{1'b0}};
       wm_aw_slot_q  <= {HW_SLOT_W{1'b0}};
     end else if (wm_aw_load) begin
       wm_aw_valid_q <= 1'b1;
       wm_aw_src_q   <= wm_load_src;
       wm_aw_addr_q  <= wm_load_addr;
-      wm_aw_beats_q <= wm_load_beats;
+      wm_aw_len_q   <= wm_load_beats - 1'b1;
       wm_aw_slot_q  <= wm_load_slot;
     end else if (wm_aw_fire) begin
       wm_aw_valid_q <= 1'b0;
@@ -253,7 +254,7 @@ module hw_job_wmux (
 
   assign m_axi_awid = {{(HW_ID_W - SRC_W) {1'b0}}, wm_aw_src_q};
   assign m_axi_awaddr = {wm_aw_addr_q, {HW_BEAT_W{1'b0}}};
-  assign m_axi_awlen = {{(8 - BEATS_W) {1'b0}}, wm_aw_beats_q - 1'b1};
+  assign m_axi_awlen = {{(8 - BEATS_W) {1'b0}}, wm_aw_len_q};
   assign m_axi_awsize = AXI_SIZE_BEAT;
   assign m_axi_awburst = AXI_BURST_INCR;
   assign m_axi_awcache = AXI_CACHE_MODIFIABLE;
@@ -312,7 +313,9 @@ module hw_job_wmux (
   /* verilator lint_off UNUSEDSIGNAL */
   wire wm_wf_in_ready;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire wm_rd_credit = (wm_wf_count + {{WFIFO_DEPTH_W{1'b0}}, wm_rd1_valid_q}) < WFIFO_DEPTH;
+  reg wm_w_valid_q;
+  wire wm_rd_credit = (wm_wf_count + {{WFIFO_DEPTH_W{1'b0}}, wm_rd1_valid_q} +
+      {{WFIFO_DEPTH_W{1'b0}}, wm_w_valid_q}) < WDATA_SLOTS;
   wire wm_rd = wm_wq_valid && wm_rd_credit;
   wire wm_rd_last = (wm_rd_index_q == wm_wq_beats - 1'b1);
 
@@ -368,6 +371,7 @@ module hw_job_wmux (
   // write data fifo
   reg [ENTRY_W-1:0] wm_rd1_entry;
   wire wm_wf_valid;
+  wire wm_w_free;
   wire [WFIFO_W-1:0] wm_wf_data;
 
   always @(*) begin
@@ -390,15 +394,34 @@ module hw_job_wmux (
       .in_ready  (wm_wf_in_ready),
       .in_data   ({wm_rd1_last_q, wm_rd1_entry}),
       .out_valid (wm_wf_valid),
-      .out_ready (m_axi_wready),
+      .out_ready (wm_w_free),
       .out_data  (wm_wf_data),
       .fifo_count(wm_wf_count)
   );
 
-  assign m_axi_wvalid = wm_wf_valid;
-  assign m_axi_wlast  = wm_wf_data[ENTRY_W];
-  assign m_axi_wstrb  = wm_wf_data[HW_DATA_W+:HW_STRB_W];
-  assign m_axi_wdata  = wm_wf_data[HW_DATA_W-1:0];
+  // write data register
+  reg [WFIFO_W-1:0] wm_w_data_q;
+
+  assign wm_w_free = !wm_w_valid_q || m_axi_wready;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wm_w_valid_q <= 1'b0;
+    end else if (wm_w_free) begin
+      wm_w_valid_q <= wm_wf_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (wm_w_free && wm_wf_valid) begin
+      wm_w_data_q <= wm_wf_data;
+    end
+  end
+
+  assign m_axi_wvalid = wm_w_valid_q;
+  assign m_axi_wlast  = wm_w_data_q[ENTRY_W];
+  assign m_axi_wstrb  = wm_w_data_q[HW_DATA_W+:HW_STRB_W];
+  assign m_axi_wdata  = wm_w_data_q[HW_DATA_W-1:0];
 
   // responses, matched per id in address order
   wire [SOURCES-1:0] wm_bq_push;

@@ -7,6 +7,7 @@ module hw_job_rd_formal (
     rd_stream_room,
     rd_bmi_open,
     job_kill,
+    job_kill_next,
     m_axi_arready,
     m_axi_rid,
     m_axi_rresp,
@@ -33,6 +34,7 @@ module hw_job_rd_formal (
   input logic rd_stream_room;
   input logic [HW_SLOTS-1:0] rd_bmi_open;
   input logic [HW_SLOTS-1:0] job_kill;
+  input logic [HW_SLOTS-1:0] job_kill_next;
   input logic m_axi_arready;
   input logic [3:0] m_axi_rid;
   input logic [1:0] m_axi_rresp;
@@ -67,6 +69,7 @@ module hw_job_rd_formal (
       .rd_data_last  (),
       .rd_bmi_open   (rd_bmi_open),
       .job_kill      (job_kill),
+      .job_kill_next (job_kill_next),
       .rd_busy       (rd_busy),
       .rd_err_valid  (),
       .rd_err_slot   (),
@@ -141,13 +144,19 @@ module hw_job_rd_formal (
       !m_axi_rvalid || (m_axi_rlast == (burst_beat_q[m_axi_rid[0]] == r_len)));
 
   // Clients ask for one to sixteen beats. The job table holds a kill until no unit is busy
-  // with the job.
+  // with the job, and announces it one cycle ahead on job_kill_next, which stays set with it.
   logic [HW_SLOTS-1:0] kill_busy_q;
+  logic [HW_SLOTS-1:0] kill_next_q;
 
   always_ff @(posedge clk) kill_busy_q <= {HW_SLOTS{rst_n}} & job_kill & rd_busy;
+  always_ff @(posedge clk) kill_next_q <= {HW_SLOTS{rst_n}} & job_kill_next;
 
   m_kill_hold :
   assume property (@(posedge clk) disable iff (!rst_n) (kill_busy_q & ~job_kill) == '0);
+  m_kill_announced :
+  assume property (@(posedge clk) disable iff (!rst_n) (job_kill & ~kill_next_q) == '0);
+  m_kill_next_held :
+  assume property (@(posedge clk) disable iff (!rst_n) (job_kill & ~job_kill_next) == '0);
 
   generate
     for (genvar k = 0; k < CLIENTS_USED; k++) begin : g_client
