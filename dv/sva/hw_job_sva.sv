@@ -4,6 +4,9 @@ module hw_job_sva (
     input wire s_axil_awready,
     input wire s_axil_wready,
     input wire s_axil_arready,
+    input wire aw_full,
+    input wire w_full,
+    input wire ar_full,
     input wire s_axil_bvalid,
     input wire s_axil_bready,
     input wire [1:0] s_axil_bresp,
@@ -90,6 +93,21 @@ module hw_job_sva (
   lite_ready_in_reset :
   assert property (@(posedge clk) sva_clocked_q && !rst_n |-> !s_axil_awready && !s_axil_wready &&
                    !s_axil_arready && !s_axil_bvalid && !s_axil_rvalid);
+
+  // each ready flop is the inverse of its holding flag from the second cycle out of reset
+  reg lite_running_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lite_running_q <= 1'b0;
+    end else begin
+      lite_running_q <= 1'b1;
+    end
+  end
+
+  lite_ready_not_full :
+  assert property (@(posedge clk) disable iff (!rst_n) lite_running_q |->
+    (s_axil_awready == !aw_full) && (s_axil_wready == !w_full) && (s_axil_arready == !ar_full));
 
   lite_b_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -185,6 +203,9 @@ bind hw_job hw_job_sva u_sva (
     .s_axil_awready     (s_axil_awready),
     .s_axil_wready      (s_axil_wready),
     .s_axil_arready     (s_axil_arready),
+    .aw_full            (u_regs.aw_full_q),
+    .w_full             (u_regs.w_full_q),
+    .ar_full            (u_regs.ar_full_q),
     .s_axil_bvalid      (s_axil_bvalid),
     .s_axil_bready      (s_axil_bready),
     .s_axil_bresp       (s_axil_bresp),
