@@ -320,6 +320,8 @@ The output writer gathers a job's beats into 32-beat bursts in a 4 KiB buffer of
 halves, cuts bursts at 4 KiB boundaries and at the job's end, clips every beat's strobes
 to the output window, and raises ``OUT_OVERFLOW`` when a beat would pass the capacity. A
 burst's AW is issued only when its data is complete. At most 8 bursts are outstanding.
+Write beats read from the buffers pass a three-entry queue and a data register, which
+drives the W channel from flops.
 The bitmap writer has its own 1 KiB buffer and issues 8-beat bursts. When a job's
 ``ob_eoj`` (and ``bb_eoj`` when a bitmap is written) has passed and every B response of
 the job has arrived, the job table latches the final status. The record writer then
