@@ -540,7 +540,7 @@ module hw_job_rd_land (
     end
   end
 
-  // beats per slot between select and delivery
+  // beats per slot between select and the output register
   reg [PIPE_CNT_W-1:0] rd_pipe_count_q[0:HW_SLOTS-1];
 
   always @(posedge clk or negedge rst_n) begin
