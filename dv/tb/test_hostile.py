@@ -1,7 +1,6 @@
 import os
-import random
 import zlib
-from collections import Counter
+from collections import Counter, defaultdict
 
 import cocotb
 from orcmodel import Status, chunks, deflate, rlev2
@@ -60,9 +59,6 @@ class WriteGuard:
                 continue
             result = job.expected.output if ident == WID_OUTPUT else (job.expected.bitmap or b"")
             offset = byte - window.address
-            if ident == WID_BITMAP and job.expected.status != Status.DONE and offset >= len(result):
-                # a failed job may leave a partial last bitmap byte
-                return
             if offset >= len(result) or result[offset] != value:
                 wanted = f"{result[offset]:#04x}" if offset < len(result) else "no write"
                 raise AssertionError(
@@ -78,7 +74,11 @@ async def run_pairs(env, jobs, tally):
         tally[job.kind][outcome.record.code_name if outcome.record.status == Status.ERROR else "done"] += 1
         if job.kind == "clean":
             assert outcome.record.status == Status.DONE, f"clean '{job.label}' did not finish"
+        if outcome.unit == "hw_inf":
+            # the model takes any offset in the chunk body, so the distance from zlib's byte is logged
+            tally["inflate offset from zlib"][job.record[1] - outcome.record.stream_offset] += 1
     await env.finish()
+    assert await env.read(orc.GLOBAL_ERR) == 0, "GLOBAL_ERR set without a record write error"
 
 
 def log_tally(dut, tally):
@@ -234,13 +234,14 @@ def compress(rng, data):
     return bytes(out), f"level {level}{' fixed' if strategy == zlib.Z_FIXED else ''}"
 
 
-DEFLATE_TARGETS = ("block header", "stored length", "table sizes", "code-length code", "code lengths", "distance",
-                   "length", "end of block", "literal")
+# fields and how often each is picked
+DEFLATE_TARGETS = {"block header": 2, "stored length": 2, "table sizes": 2, "code-length code": 2, "code lengths": 3,
+                   "distance": 3, "length": 1, "end of block": 1, "literal": 1}
 
 
 def damage_deflate(rng, body, fields):
     present = [kind for kind in DEFLATE_TARGETS if any(field[0] == kind for field in fields)]
-    kind = rng.choice(present)
+    kind = rng.choices(present, [DEFLATE_TARGETS[kind] for kind in present])[0]
     _, first, end = rng.choice([field for field in fields if field[0] == kind])
     body = bytearray(body)
     action = rng.choice(("flip", "flip", "flip", "truncate", "insert"))
@@ -285,7 +286,7 @@ def deflate_job(env, number):
 async def test_hostile_deflate(dut):
     env = await hostile_env(dut, "test_hostile_deflate")
     assert env.inf_enable, "deflate faults need an INF_ENABLE = 1 build"
-    tally = {"deflate": Counter(), "clean": Counter()}
+    tally = defaultdict(Counter)
     for _ in range(3):
         jobs = with_neighbours(env, [deflate_job(env, number) for number in range(16)])
         await run_pairs(env, jobs, tally)
@@ -354,7 +355,7 @@ def chunk_job(env, number):
 @cocotb.test(timeout_time=40, timeout_unit="ms")
 async def test_hostile_chunks(dut):
     env = await hostile_env(dut, "test_hostile_chunks")
-    tally = {"chunk": Counter(), "clean": Counter()}
+    tally = defaultdict(Counter)
     for _ in range(3):
         jobs = with_neighbours(env, [chunk_job(env, number) for number in range(14)])
         await run_pairs(env, jobs, tally)
@@ -479,7 +480,7 @@ def runs_job(env, number):
 @cocotb.test(timeout_time=40, timeout_unit="ms")
 async def test_hostile_runs(dut):
     env = await hostile_env(dut, "test_hostile_runs")
-    tally = {"runs": Counter(), "clean": Counter()}
+    tally = defaultdict(Counter)
     for _ in range(3):
         jobs = with_neighbours(env, [runs_job(env, number) for number in range(16)])
         await run_pairs(env, jobs, tally)
@@ -488,7 +489,8 @@ async def test_hostile_runs(dut):
 
 # windows at the end of the address space
 def top_jobs(env, round_number):
-    # each round places one stream, one output window and one record at the top
+    # one window kind sits at the top in each round, because a stream, an output window and a
+    # record that all end at 2^40 would overlap
     rng = env.rng
     jobs = []
 
@@ -503,24 +505,33 @@ def top_jobs(env, round_number):
     count = len(values)
     size = 4 * count
     cut = data[:rng.randrange(1, len(data))]
-    framed, _ = stored_chunks(rng, data, largest=200)
-    shape = round_number % 3
-    if shape == 0:
+    shape, variant = round_number % 3, round_number // 3 % 3
+    if shape == 0 and variant == 0:
         add("stream ends at 2^40", data, count, stream_addr=TOP - len(data))
-        add("output ends at 2^40", data, count, out_addr=TOP - size, capacity=size)
-        add("record at 2^40 - 64", data, count, record_addr=TOP - 64)
-        add("cut stream", cut, count)
-    elif shape == 1:
+    elif shape == 0 and variant == 1:
         stream = cut + rng.randbytes(rng.choice((0, 0, 1, 30)))
         add("cut stream ends at 2^40", stream, count, stream_addr=TOP - len(stream))
+    elif shape == 0:
+        framed, _ = stored_chunks(rng, data, largest=200)
+        add("chunk body past 2^40", framed[:-1], count, codec=CODEC_ZLIB, chunk_limit=CHUNK_LIMIT,
+            stream_addr=TOP - len(framed) + 1)
+    elif shape == 1 and variant == 0:
+        add("output ends at 2^40", data, count, out_addr=TOP - size, capacity=size)
+    elif shape == 1 and variant == 1:
         room = 64 * (size // 128 + 1)
         add("output over capacity at 2^40", data, count, out_addr=TOP - room, capacity=room - rng.choice((0, 1, 3)))
-        add("count short with the record at the top", data, count + 3, record_addr=TOP - 64)
-    else:
-        add("chunk body past 2^40", framed[:-1], count, codec=CODEC_ZLIB, chunk_limit=CHUNK_LIMIT,
-            stream_addr=TOP - len(framed) + 1, record_addr=TOP - 64)
-        add("count over with the output at the top", data, count - 1, out_addr=TOP - size, capacity=size)
+    elif shape == 1:
+        add("count over with the output at 2^40", data, count - 1, out_addr=TOP - size, capacity=size)
         add("output address low bits set", data, count, out_addr=TOP - 4 * size + 63, capacity=size)
+    elif variant == 0:
+        add("record at 2^40 - 64", data, count, record_addr=TOP - 64)
+    elif variant == 1:
+        add("count short with the record at 2^40 - 64", data, count + 3, record_addr=TOP - 64)
+    else:
+        add("rejected with the record at 2^40 - 64", b"", count, stream_addr=TOP - 8, stream_len=9,
+            record_addr=TOP - 64)
+    if shape != 0:
+        add("cut stream", cut, count)
 
     # rejected descriptors write their record only; their streams are not placed, so that the
     # bytes at the top of the space stay those of the jobs above
@@ -574,9 +585,9 @@ def bitmap_jobs(env, round_number):
 @cocotb.test(timeout_time=40, timeout_unit="ms")
 async def test_hostile_windows(dut):
     env = await hostile_env(dut, "test_hostile_windows")
-    tally = {"top": Counter(), "clean": Counter()}
+    tally = defaultdict(Counter)
     # a round is made only when the one before has finished, because rounds share the top addresses
-    rounds = [(top_jobs, number) for number in range(6)]
+    rounds = [(top_jobs, number) for number in range(9)]
     if env.flt_enable and orc.FILTER_BUILT:
         rounds += [(bitmap_jobs, number) for number in range(3)]
     for maker, number in rounds:
