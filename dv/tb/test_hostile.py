@@ -264,20 +264,41 @@ def damage_deflate(rng, body, fields):
     return bytes(body), f"{kind} byte inserted at {where}"
 
 
+def split_stored(data, largest):
+    sizes = [largest] * (len(data) // largest) + [len(data) % largest]
+    return chunks.frame_stored(data, sizes)
+
+
+def damaged_chunk(rng, data):
+    body, how = compress(rng, data)
+    damaged, what = damage_deflate(rng, body, deflate_fields(body))
+    length = len(damaged) if rng.random() < 0.85 else len(body)
+    return chunks.header(length, False) + damaged, f"{how} {what}"
+
+
 def deflate_job(env, number):
     rng = env.rng
     signed = rng.random() < 0.5
     data, values = column_stream(rng, rng.choice((300, 1200, 3000)), signed)
     first, second = sorted(rng.sample(range(1, len(data)), 2))
-    target = data[first:second]
-    body, how = compress(rng, target)
-    damaged, what = damage_deflate(rng, body, deflate_fields(body))
-    length = len(damaged) if rng.random() < 0.85 else len(body)
-    lead = chunks.frame(data[:first], [(first, rng.choice((chunks.STORED, chunks.ZLIB)))])
-    tail = chunks.frame(data[second:], [(len(data) - second, rng.choice((chunks.STORED, chunks.ZLIB)))])
-    stream = lead + chunks.header(length, False) + damaged + tail
-    job = env.job(stream, len(values), signed=signed, codec=CODEC_ZLIB, chunk_limit=CHUNK_LIMIT,
-                  label=f"deflate {number} {how} {what} at chunk {len(lead)}")
+    target, what = damaged_chunk(rng, data[first:second])
+    limit = CHUNK_LIMIT
+    shape = rng.random()
+    if shape < 0.15:
+        # inflated size at the chunk-size limit or one byte over it
+        limit = max(1, second - first + rng.choice((-1, 0, 0, 1)))
+        lead = split_stored(data[:first], limit)
+        tail = split_stored(data[second:], limit)
+    elif shape < 0.35:
+        # a damaged chunk ahead of the first
+        lead, more = damaged_chunk(rng, data[:first])
+        tail = chunks.frame(data[second:], [(len(data) - second, chunks.STORED)])
+        what += f", then {more}"
+    else:
+        lead = chunks.frame(data[:first], [(first, rng.choice((chunks.STORED, chunks.ZLIB)))])
+        tail = chunks.frame(data[second:], [(len(data) - second, rng.choice((chunks.STORED, chunks.ZLIB)))])
+    job = env.job(lead + target + tail, len(values), signed=signed, codec=CODEC_ZLIB, chunk_limit=limit,
+                  label=f"deflate {number} {what} at chunk {len(lead)} limit {limit}")
     job.kind = "deflate"
     return job
 
