@@ -1,3 +1,4 @@
+import json
 import os
 import zlib
 from collections import Counter, defaultdict
@@ -69,8 +70,13 @@ class WriteGuard:
 
 async def run_pairs(env, jobs, tally):
     await env.run(jobs, cycles=JOB_WATCHDOG, check=False)
+    problems = []
     for job in jobs:
-        outcome = env.check(job)
+        try:
+            outcome = env.check(job)
+        except AssertionError as error:
+            problems.append(str(error))
+            continue
         tally[job.kind][outcome.record.code_name if outcome.record.status == Status.ERROR else "done"] += 1
         if job.kind == "clean":
             assert outcome.record.status == Status.DONE, f"clean '{job.label}' did not finish"
@@ -78,6 +84,8 @@ async def run_pairs(env, jobs, tally):
             # the model takes any offset in the chunk body, so the distance from zlib's byte is logged
             tally["inflate offset from zlib"][job.record[1] - outcome.record.stream_offset] += 1
     await env.finish()
+    if problems:
+        raise AssertionError("\n".join(problems))
     assert await env.read(orc.GLOBAL_ERR) == 0, "GLOBAL_ERR set without a record write error"
 
 
@@ -616,4 +624,28 @@ async def test_hostile_windows(dut):
         for job in maker(env, number):
             jobs += [job, clean_job(env, job.label)]
         await run_pairs(env, jobs, tally)
+    log_tally(dut, tally)
+
+
+# stored cases
+CASES = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "tests", "cases")
+
+
+@cocotb.test(timeout_time=10, timeout_unit="ms")
+async def test_hostile_cases(dut):
+    env = await hostile_env(dut, "test_hostile_cases")
+    names = sorted(name for name in os.listdir(CASES) if name.endswith(".json"))
+    assert names, f"no case files in {CASES}"
+    tally = defaultdict(Counter)
+    for name in names:
+        with open(os.path.join(CASES, name)) as handle:
+            case = json.load(handle)
+        jobs = []
+        for item in case["jobs"]:
+            fields = {key: value for key, value in item.items() if key not in ("label", "stream")}
+            fields["width"] = fields.get("width", 64)
+            job = env.job(bytes.fromhex(item["stream"]), label=f"{name}: {item['label']}", **fields)
+            job.kind = name
+            jobs.append(job)
+        await run_pairs(env, with_neighbours(env, jobs), tally)
     log_tally(dut, tally)

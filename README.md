@@ -297,3 +297,9 @@ staging output line FIFO.
   coverage (`RTL_COVERAGE = 0` in `dv/tb/Makefile`), but the setting does not reach the
   recursive make that builds them, so they are built with coverage. Their results are
   unaffected. Only the build time is longer.
+- `test_hostile.test_hostile_cases` fails on the reference model, not on the block. When a
+  compressed chunk fails to inflate without adding decoded bytes and a later chunk header
+  is over the chunk-size limit (`dv/tests/cases/inflate_fault_before_chunk_fault.json`),
+  the block reports the inflate fault that comes first in the stream (`INF_TRUNCATED`),
+  while the model sorts both faults to the same decoded offset and accepts only
+  `CHUNK_OVER_LIMIT`. With decoded bytes between the two faults the model accepts either.
