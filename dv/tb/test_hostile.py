@@ -1,5 +1,6 @@
 import json
 import os
+import random
 import zlib
 from collections import Counter, defaultdict
 
@@ -23,16 +24,23 @@ HEADER_BYTES = {rlev2.RunType.SHORT_REPEAT: 1, rlev2.RunType.DIRECT: 2, rlev2.Ru
                 rlev2.RunType.DELTA: 2}
 
 
-# seeds: the test name, or HOSTILE_SEED for extra campaigns
+# HOSTILE_SEED gives other seeds and memory timings for extra campaigns
 async def hostile_env(dut, name):
-    seed = os.environ.get("HOSTILE_SEED")
-    seed = zlib.crc32(name.encode()) if seed is None else int(seed) ^ zlib.crc32(name.encode())
+    campaign = os.environ.get("HOSTILE_SEED")
+    seed = zlib.crc32(name.encode()) if campaign is None else int(campaign) ^ zlib.crc32(name.encode())
     env = orc.OrcEnv(dut, name, seed=seed)
-    dut._log.info("seed %d", seed)
     await env.start()
     env.mem.set_latency(read=40, read_jitter=60, write=30, write_jitter=50)
     env.mem.read_interleave = env.rng.random() < 0.5
-    env.mem.set_stall(ar=0.1, r=0.15, aw=0.1, w=0.15, b=0.1)
+    stall = (0.1, 0.15)
+    if campaign is not None:
+        timing = random.Random(seed)
+        env.mem.set_latency(read=timing.choice((4, 40, 150, 400)), read_jitter=timing.choice((0, 60, 300)),
+                            write=timing.choice((4, 30, 300)), write_jitter=timing.choice((0, 50, 300)))
+        stall = (timing.choice((0.0, 0.1, 0.3)), timing.choice((0.0, 0.15, 0.5)))
+    env.mem.set_stall(ar=stall[0], r=stall[1], aw=stall[0], w=stall[1], b=stall[0])
+    dut._log.info("seed %d, read latency %d + %d, write latency %d + %d, stalls %s", seed, env.mem.read_latency,
+                  env.mem.read_jitter, env.mem.write_latency, env.mem.write_jitter, stall)
     WriteGuard(env)
     await env.enable()
     return env
