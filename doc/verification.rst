@@ -86,6 +86,15 @@ Test plan
        on a record write
    * - Reset
      - reset in mid-traffic with the models reset too, then a byte-exact job
+   * - Hostile inputs
+     - fixed-seed sweeps (``test_hostile``) with a clean job beside every bad one and four
+       jobs in flight: Deflate bodies with flipped bits, cuts and inserted bytes in block
+       headers, table sizes, code-length codes, code lengths, stored LEN/NLEN, lengths and
+       distances; chunk headers past the end or over the limit; run headers with flipped
+       bits, varints of ten bytes or more, patch lists ending in a filler, patch entries
+       over 64 bits, cut runs and wrong counts; windows, streams and records ending at
+       2^40. Every written byte is checked against the model as it is written. Stored
+       cases are in ``dv/tests/cases``.
    * - Later releases
      - patched base with fillers, non-increasing patch indices and 35- to 40-bit patch
        entries at 32-bit output; the filter modes with operators at the bounds, chained
