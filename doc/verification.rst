@@ -87,8 +87,8 @@ Test plan
    * - Reset
      - reset in mid-traffic with the models reset too, then a byte-exact job
    * - Hostile inputs
-     - fixed-seed sweeps (``test_hostile``) of up to 32 jobs handed over at once, a clean
-       job beside every bad one: Deflate bodies with flipped bits, cuts and inserted bytes in block
+     - fixed-seed sweeps (``test_hostile``) in batches of up to 32 jobs, a clean job beside
+       every bad one: Deflate bodies with flipped bits, cuts and inserted bytes in block
        headers, table sizes, code-length codes, code lengths, stored LEN/NLEN, lengths and
        distances; chunk headers past the end or over the limit; run headers with flipped
        bits, varints of ten bytes or more, patch lists ending in a filler, patch entries
