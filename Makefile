@@ -11,7 +11,7 @@ RTL_FILES = $(shell find rtl -name '*.v' | sort)
 UNITS = hw_job hw_chk hw_inf hw_stg hw_hdr hw_dec hw_flt
 SVA_FILES = $(wildcard dv/sva/*.sv)
 
-.PHONY: all lint lint-verilator lint-slang lint-format elab test test-model test-unit test-top coverage rate mutants mutants-draw synth clean
+.PHONY: all lint lint-verilator lint-slang lint-format elab test test-model test-unit test-top coverage rate mutants mutants-draw synth gate clean
 
 all: lint elab test
 
@@ -81,6 +81,12 @@ mutants:
 
 synth:
 	$(MAKE) -C syn synth BUILD_DIR=$(BUILD_DIR)/synth
+
+# checks on the netlist that make synth writes; CI runs no synthesis, so it leaves them out
+GATE_NETLIST ?= $(BUILD_DIR)/synth/hw_orc/results/asap7/hw_orc/base/1_2_yosys.v
+
+gate:
+	$(MAKE) -C dv/gate all BUILD_DIR=$(BUILD_DIR)/gate GATE_NETLIST=$(abspath $(GATE_NETLIST))
 
 .PHONY: formal
 

@@ -1,0 +1,92 @@
+GATE_DIR := $(patsubst %/,%,$(dir $(abspath $(lastword $(MAKEFILE_LIST)))))
+ROOT_DIR := $(abspath $(GATE_DIR)/../..)
+BUILD_DIR ?= $(ROOT_DIR)/build/gate
+GATE_NETLIST ?= $(ROOT_DIR)/build/synth/hw_orc/results/asap7/hw_orc/base/1_2_yosys.v
+FLOW_HOME ?= /opt/orfs/flow
+PYTHON ?= python3
+override BUILD_DIR := $(abspath $(BUILD_DIR))
+override GATE_NETLIST := $(abspath $(GATE_NETLIST))
+
+CELL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+CELL_MODELS = $(sort $(wildcard $(CELL_DIR)/*RVT*.v)) $(CELL_DIR)/empty.v
+MACRO_MODELS = $(sort $(wildcard $(ROOT_DIR)/rtl/lib/macros/*.v))
+NETLIST = $(BUILD_DIR)/netlist.v
+SIM_DIR = $(BUILD_DIR)/sim
+TESTS = test_gate.test_gate_reset test_gate.test_gate_jobs
+
+ifeq ($(GATE_SIM),1)
+
+# cocotb half, entered for the build and once per test
+SIM = icarus
+TOPLEVEL_LANG = verilog
+COCOTB_TOPLEVEL = hw_orc
+SIM_BUILD = $(SIM_DIR)
+VERILOG_SOURCES = $(NETLIST) $(MACRO_MODELS) $(CELL_MODELS)
+COMPILE_ARGS += -gno-specify
+export ORC_INF_ENABLE = 1
+export ORC_FLT_ENABLE = 1
+export PYTHONPATH := $(GATE_DIR):$(ROOT_DIR)/dv/tb:$(ROOT_DIR)/dv/model:$(PYTHONPATH)
+export PYTHONDONTWRITEBYTECODE = 1
+
+include $(shell cocotb-config --makefiles)/Makefile.sim
+
+sim-build: $(SIM_BUILD)/sim.vvp
+
+else
+
+SUB = $(MAKE) --no-print-directory -f $(GATE_DIR)/Makefile GATE_SIM=1 BUILD_DIR=$(BUILD_DIR) \
+  GATE_NETLIST=$(GATE_NETLIST) FLOW_HOME=$(FLOW_HOME)
+MEASURE = /usr/bin/time -f '%e s, peak %M KB'
+
+.PHONY: all inputs cells netlist build clean
+
+all: inputs cells build
+	@rm -f $(addprefix $(BUILD_DIR)/results/,$(addsuffix .xml,$(TESTS)))
+	@$(MAKE) --no-print-directory -k $(addprefix run-,$(TESTS)) || true
+	@$(PYTHON) $(ROOT_DIR)/dv/tb/summary.py $(BUILD_DIR)/results $(addprefix gate.,$(TESTS))
+
+inputs:
+	@test -f $(GATE_NETLIST) || { echo "no netlist at $(GATE_NETLIST) (make synth writes it)"; exit 1; }
+	@for file in $(CELL_MODELS); do test -f $$file || { echo "no cell models at $$file"; exit 1; }; done
+	@test -n "$(filter %SEQ_RVT_TT_220101.v,$(CELL_MODELS))" || { echo "no sequential cell models in $(CELL_DIR)"; exit 1; }
+
+# the inlined cells against their models, on every input of 0, 1 and x
+cells: inputs
+	@mkdir -p $(BUILD_DIR)/cells
+	@$(PYTHON) $(GATE_DIR)/inline_cells.py --check --models $(CELL_MODELS) --out $(BUILD_DIR)/cells/check.v
+	@iverilog -gno-specify -s tb_cells -o $(BUILD_DIR)/cells/check.vvp $(BUILD_DIR)/cells/check.v $(CELL_MODELS) \
+	  > $(BUILD_DIR)/cells/compile.log 2>&1 || { cat $(BUILD_DIR)/cells/compile.log; exit 1; }
+	@vvp -n $(BUILD_DIR)/cells/check.vvp > $(BUILD_DIR)/cells/check.log 2>&1; \
+	  grep -v '\$$finish' $(BUILD_DIR)/cells/check.log; grep -q '^PASS' $(BUILD_DIR)/cells/check.log
+
+netlist: $(NETLIST)
+
+$(NETLIST): $(GATE_NETLIST) $(GATE_DIR)/inline_cells.py | inputs
+	@mkdir -p $(BUILD_DIR)
+	@echo "inlining the cells of $(GATE_NETLIST)"
+	@$(MEASURE) $(PYTHON) $(GATE_DIR)/inline_cells.py --models $(CELL_MODELS) --netlist $(GATE_NETLIST) --out $@.part
+	@mv $@.part $@
+
+build: $(NETLIST)
+	@echo "compiling the netlist with iverilog"
+	@mkdir -p $(SIM_DIR)
+	@$(MEASURE) $(SUB) sim-build > $(BUILD_DIR)/compile.log 2>&1; status=$$?; \
+	  grep -v 'sorry: ifnone with an edge-sensitive path' $(BUILD_DIR)/compile.log; exit $$status
+
+# one simulation per test
+run-%:
+	@name=$*; module=$${name%%.*}; \
+	mkdir -p $(BUILD_DIR)/results $(BUILD_DIR)/run/$$name; \
+	cd $(BUILD_DIR)/run/$$name && \
+	$(MEASURE) -o $(BUILD_DIR)/results/gate.$$name.time $(SUB) COCOTB_TEST_MODULES=$$module \
+	  COCOTB_TEST_FILTER='^'"$$name"'$$$$' COCOTB_RESULTS_FILE=$(BUILD_DIR)/results/gate.$$name.xml \
+	  COCOTB_RANDOM_SEED=1 $(BUILD_DIR)/results/gate.$$name.xml > $(BUILD_DIR)/results/gate.$$name.log 2>&1; \
+	status=$$?; \
+	if [ $$status -eq 0 ]; then echo "PASS gate $$name ($$(cat $(BUILD_DIR)/results/gate.$$name.time))"; \
+	else echo "FAIL gate $$name (log $(BUILD_DIR)/results/gate.$$name.log)"; fi; \
+	exit $$status
+
+clean:
+	rm -rf $(BUILD_DIR)
+
+endif

@@ -1,0 +1,102 @@
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge, Timer
+from orcmodel import chunks
+
+import orc_env as orc
+from orc_env import CODEC_NONE, CODEC_ZLIB
+from orc_mem import CLOCK_PS
+from orc_stim import mixed_stream
+
+RESET_CYCLES = 16
+RUN_CYCLES = 400
+VALUES = 300
+
+# every valid, ready and interrupt output of the top
+CONTROLS = (
+    "s_axil_awready",
+    "s_axil_wready",
+    "s_axil_bvalid",
+    "s_axil_arready",
+    "s_axil_rvalid",
+    "m_axi_awvalid",
+    "m_axi_wvalid",
+    "m_axi_bready",
+    "m_axi_arvalid",
+    "m_axi_rready",
+    "irq",
+)
+
+# outputs that need only be known while their valid is asserted
+QUALIFIED = {"m_axi_wlast": "m_axi_wvalid"}
+
+# idle bus: no requests, every response channel ready
+IDLE = {
+    "s_axil_awaddr": 0, "s_axil_awprot": 0, "s_axil_awvalid": 0, "s_axil_wdata": 0, "s_axil_wstrb": 0,
+    "s_axil_wvalid": 0, "s_axil_bready": 1, "s_axil_araddr": 0, "s_axil_arprot": 0, "s_axil_arvalid": 0,
+    "s_axil_rready": 1, "m_axi_awready": 1, "m_axi_wready": 1, "m_axi_bid": 0, "m_axi_bresp": 0,
+    "m_axi_bvalid": 0, "m_axi_arready": 1, "m_axi_rid": 0, "m_axi_rdata": 0, "m_axi_rresp": 0,
+    "m_axi_rlast": 0, "m_axi_rvalid": 0,
+}
+
+
+def known(signal):
+    return str(signal.value) in ("0", "1")
+
+
+@cocotb.test()
+async def test_gate_reset(dut):
+    for name, value in IDLE.items():
+        getattr(dut, name).value = value
+    dut.clk.value = 0
+    dut.rst_n.value = 1
+    await Timer(CLOCK_PS // 4, "ps")
+    dut.rst_n.value = 0
+    Clock(dut.clk, CLOCK_PS, unit="ps").start(start_high=False)
+    await ClockCycles(dut.clk, RESET_CYCLES)
+    await RisingEdge(dut.clk)
+    await Timer(CLOCK_PS // 4, "ps")
+    dut.rst_n.value = 1
+
+    # sampled at the falling edge, half a cycle after the outputs settle
+    unknown = {}
+    qualified = {name: 0 for name in QUALIFIED}
+    for cycle in range(RUN_CYCLES):
+        await FallingEdge(dut.clk)
+        for name in CONTROLS:
+            if not known(getattr(dut, name)):
+                unknown.setdefault(name, []).append(cycle)
+        for name, valid in QUALIFIED.items():
+            if str(getattr(dut, valid).value) != "0":
+                qualified[name] += 1
+                if not known(getattr(dut, name)):
+                    unknown.setdefault(name, []).append(cycle)
+
+    dut._log.info("reset held for %d cycles, %d cycles checked after release", RESET_CYCLES, RUN_CYCLES)
+    for name in CONTROLS + tuple(QUALIFIED):
+        seen = unknown.get(name)
+        if seen:
+            dut._log.info("unknown  %s in %d cycles, first at cycle %d", name, len(seen), seen[0])
+        elif name in QUALIFIED:
+            dut._log.info("known    %s in the %d cycles with %s set", name, qualified[name], QUALIFIED[name])
+        else:
+            dut._log.info("known    %s", name)
+    assert not unknown, f"outputs not 0 or 1 after reset: {', '.join(sorted(unknown))}"
+
+
+@cocotb.test()
+async def test_gate_jobs(dut):
+    env = await orc.make_env(dut, "test_gate_jobs")
+    rng = env.rng
+
+    data, _ = mixed_stream(rng, VALUES, 32)
+    plain = env.job(data, VALUES, width=32, codec=CODEC_NONE, label=f"plain {VALUES} values")
+
+    data, _ = mixed_stream(rng, VALUES, 64, signed=True)
+    framed = chunks.frame(data, [(len(data), chunks.ZLIB)])
+    packed = env.job(framed, VALUES, width=64, signed=True, codec=CODEC_ZLIB, label=f"zlib {VALUES} values")
+
+    await env.run([plain, packed], cycles=20_000)
+    for job in (plain, packed):
+        assert job.expected.record.status == orc.STATUS_DONE, f"model says '{job.label}' fails"
+    await env.finish()
