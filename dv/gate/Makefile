@@ -77,6 +77,7 @@ build: $(NETLIST)
 run-%:
 	@name=$*; module=$${name%%.*}; \
 	mkdir -p $(BUILD_DIR)/results $(BUILD_DIR)/run/$$name; \
+	rm -f $(BUILD_DIR)/results/gate.$$name.xml; \
 	cd $(BUILD_DIR)/run/$$name && \
 	$(MEASURE) -o $(BUILD_DIR)/results/gate.$$name.time $(SUB) COCOTB_TEST_MODULES=$$module \
 	  COCOTB_TEST_FILTER='^'"$$name"'$$$$' COCOTB_RESULTS_FILE=$(BUILD_DIR)/results/gate.$$name.xml \

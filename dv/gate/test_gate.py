@@ -5,7 +5,7 @@ from orcmodel import chunks
 
 import orc_env as orc
 from orc_env import CODEC_NONE, CODEC_ZLIB
-from orc_mem import CLOCK_PS
+from orc_mem import BEAT_BYTES, CLOCK_PS
 from orc_stim import mixed_stream
 
 RESET_CYCLES = 16
@@ -42,6 +42,35 @@ IDLE = {
 
 def known(signal):
     return str(signal.value) in ("0", "1")
+
+
+def guard_write_data(env, counts):
+    # write data lanes whose strobe is low are not reset in the netlist and may hold x, which
+    # the memory model ignores; an unknown strobe, last or enabled byte still fails the test
+    channel = env.mem.w_channel
+    receive = channel.recv
+
+    async def recv():
+        beat = await receive()
+        strobe = str(beat.wstrb)
+        if any(bit not in "01" for bit in strobe + str(beat.wlast)):
+            raise AssertionError(f"write beat with WSTRB {strobe} WLAST {beat.wlast}")
+        strobe = int(strobe, 2)
+        bits = str(beat.wdata)[::-1]
+        data = 0
+        for lane in range(BEAT_BYTES):
+            lane_bits = bits[8 * lane:8 * lane + 8]
+            if all(bit in "01" for bit in lane_bits):
+                data |= int(lane_bits[::-1], 2) << (8 * lane)
+            elif (strobe >> lane) & 1:
+                raise AssertionError(f"write beat byte {lane} enabled by WSTRB holds {lane_bits[::-1]}")
+            else:
+                counts["lanes"] += 1
+        counts["beats"] += 1
+        beat.wdata = data
+        return beat
+
+    channel.recv = recv
 
 
 @cocotb.test()
@@ -87,6 +116,8 @@ async def test_gate_reset(dut):
 @cocotb.test()
 async def test_gate_jobs(dut):
     env = await orc.make_env(dut, "test_gate_jobs")
+    counts = {"beats": 0, "lanes": 0}
+    guard_write_data(env, counts)
     rng = env.rng
 
     data, _ = mixed_stream(rng, VALUES, 32)
@@ -100,3 +131,4 @@ async def test_gate_jobs(dut):
     for job in (plain, packed):
         assert job.expected.record.status == orc.STATUS_DONE, f"model says '{job.label}' fails"
     await env.finish()
+    dut._log.info("%d write beats, %d disabled byte lanes held x", counts["beats"], counts["lanes"])
