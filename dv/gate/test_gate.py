@@ -47,30 +47,46 @@ def known(signal):
 def guard_write_data(env, counts):
     # write data lanes whose strobe is low are not reset in the netlist and may hold x, which
     # the memory model ignores; an unknown strobe, last or enabled byte still fails the test
-    channel = env.mem.w_channel
-    receive = channel.recv
+    address_channel = env.mem.aw_channel
+    data_channel = env.mem.w_channel
+    receive_address = address_channel.recv
+    receive_data = data_channel.recv
+    burst = {}
 
-    async def recv():
-        beat = await receive()
+    async def recv_address():
+        request = await receive_address()
+        burst.update(ident=int(request.awid), address=int(request.awaddr), beats=int(request.awlen) + 1, beat=0)
+        return request
+
+    async def recv_data():
+        beat = await receive_data()
+        where = (f"write beat {burst.get('beat')} of {burst.get('beats')} at {burst.get('address', 0):#x} "
+                 f"(AWID {burst.get('ident')})")
         strobe = str(beat.wstrb)
         if any(bit not in "01" for bit in strobe + str(beat.wlast)):
-            raise AssertionError(f"write beat with WSTRB {strobe} WLAST {beat.wlast}")
+            raise AssertionError(f"{where} with WSTRB {strobe} WLAST {beat.wlast}")
         strobe = int(strobe, 2)
         bits = str(beat.wdata)[::-1]
         data = 0
+        unknown = []
         for lane in range(BEAT_BYTES):
             lane_bits = bits[8 * lane:8 * lane + 8]
             if all(bit in "01" for bit in lane_bits):
                 data |= int(lane_bits[::-1], 2) << (8 * lane)
             elif (strobe >> lane) & 1:
-                raise AssertionError(f"write beat byte {lane} enabled by WSTRB holds {lane_bits[::-1]}")
+                unknown.append(lane)
             else:
                 counts["lanes"] += 1
+        if unknown:
+            raise AssertionError(f"{where}, WSTRB {strobe:#018x}: enabled bytes {unknown} hold x, "
+                                 f"data {str(beat.wdata)}")
         counts["beats"] += 1
+        burst["beat"] = burst.get("beat", 0) + 1
         beat.wdata = data
         return beat
 
-    channel.recv = recv
+    address_channel.recv = recv_address
+    data_channel.recv = recv_data
 
 
 @cocotb.test()

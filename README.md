@@ -58,6 +58,7 @@ make lint elab test coverage formal mutants
 | `make mutants` | planted-fault runs of `dv/mutants/mutants.tsv` |
 | `make rate` | decoder, inflate, recovery and abort-all figures under the target conditions (outside CI) |
 | `make synth` | Yosys and timing at 3.0 ns through the OpenROAD flow at ASAP7 (outside CI) |
+| `make gate` | reset from x and two jobs on the netlist of `make synth` in Icarus, see `dv/gate/README.rst` (outside CI) |
 
 ## Features
 
@@ -223,9 +224,13 @@ staging output line FIFO.
 
 ## Known issues
 
-- `make pnr` (placement and routing per partition at both corners) and the gate-level
-  checks (one top-level test on the synthesized netlist, leaving reset from X in Icarus)
-  have not been built or run.
+- `make pnr` (placement and routing per partition at both corners) has not been built or
+  run.
+- The gate-level jobs test (`make gate`, `gate.test_gate.test_gate_jobs`) fails. On the
+  synthesized netlist the first output burst of the job with codec none (cycle 213) is
+  written with every strobe set and nearly all data bits x, while the same test passes on
+  the RTL in Icarus from the same x start. Where the x enters is not yet known (see
+  `dv/gate/README.rst`).
 - Partition sizes. The aim is that the hardest logic of every unit can be laid out in
   partitions of about 40,000 cells. These submodules are above it (`make synth`): hw_hdr's window
   (65,691) and patch list (49,253), hw_dec's patch table (70,809) and delta tree (62,288),
