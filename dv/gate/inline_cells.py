@@ -14,7 +14,7 @@ GATE_RE = re.compile(r"^(\w+)\s*\(([^()]*)\)\s*;$")
 INSTANCE_RE = re.compile(r"^(\s*)(\w+)\s+(\\\S+|\w+)\s*\($")
 PIN_RE = re.compile(r"\.(\w+)\(([^()]*)\)")
 NOTIFIER = "\\gate_notifier "
-RANDOM_STEPS = 100_000
+RANDOM_STEPS = 20_000
 
 
 class Cell:

@@ -5,7 +5,7 @@ from orcmodel import chunks
 
 import orc_env as orc
 from orc_env import CODEC_NONE, CODEC_ZLIB
-from orc_mem import BEAT_BYTES, CLOCK_PS
+from orc_mem import BEAT_BYTES, CLOCK_PS, cycle_now
 from orc_stim import mixed_stream
 
 RESET_CYCLES = 16
@@ -47,21 +47,12 @@ def known(signal):
 def guard_write_data(env, counts):
     # write data lanes whose strobe is low are not reset in the netlist and may hold x, which
     # the memory model ignores; an unknown strobe, last or enabled byte still fails the test
-    address_channel = env.mem.aw_channel
-    data_channel = env.mem.w_channel
-    receive_address = address_channel.recv
-    receive_data = data_channel.recv
-    burst = {}
+    channel = env.mem.w_channel
+    receive = channel.recv
 
-    async def recv_address():
-        request = await receive_address()
-        burst.update(ident=int(request.awid), address=int(request.awaddr), beats=int(request.awlen) + 1, beat=0)
-        return request
-
-    async def recv_data():
-        beat = await receive_data()
-        where = (f"write beat {burst.get('beat')} of {burst.get('beats')} at {burst.get('address', 0):#x} "
-                 f"(AWID {burst.get('ident')})")
+    async def recv():
+        beat = await receive()
+        where = f"write beat {counts['beats']} (cycle {cycle_now()})"
         strobe = str(beat.wstrb)
         if any(bit not in "01" for bit in strobe + str(beat.wlast)):
             raise AssertionError(f"{where} with WSTRB {strobe} WLAST {beat.wlast}")
@@ -78,15 +69,13 @@ def guard_write_data(env, counts):
             else:
                 counts["lanes"] += 1
         if unknown:
-            raise AssertionError(f"{where}, WSTRB {strobe:#018x}: enabled bytes {unknown} hold x, "
-                                 f"data {str(beat.wdata)}")
+            raise AssertionError(f"{where} with WSTRB {strobe:#018x}: {len(unknown)} enabled bytes hold x, "
+                                 f"first {unknown[:8]}")
         counts["beats"] += 1
-        burst["beat"] = burst.get("beat", 0) + 1
         beat.wdata = data
         return beat
 
-    address_channel.recv = recv_address
-    data_channel.recv = recv_data
+    channel.recv = recv
 
 
 @cocotb.test()
