@@ -229,10 +229,10 @@ staging output line FIFO.
 - The gate-level jobs test (`make gate`, `gate.test_gate.test_gate_jobs`) fails. On the
   synthesized netlist the first output burst of the job with codec none (cycle 213) is
   written with every strobe set and nearly all data bits x, while the same test passes on
-  the RTL in Icarus from the same x start. The x enters in hw_flt_pack, whose offset logic
-  selects the job width by `pk_slot` from all four slots, two of which were never written
-  and are not reset. With those widths forced to a known value the packer output is known,
-  which points to x-pessimism of the synthesized selection (see `dv/gate/README.rst`).
+  the RTL in Icarus from the same x start. The x enters in hw_flt_pack: the widths of job
+  slots 2 and 3, never written and not reset, reach its offset register in the netlist
+  before the first token. With those widths forced to a known value the packer output is
+  known, which points to x-pessimism of the synthesized logic (see `dv/gate/README.rst`).
 - Partition sizes. The aim is that the hardest logic of every unit can be laid out in
   partitions of about 40,000 cells. These submodules are above it (`make synth`): hw_hdr's window
   (65,691) and patch list (49,253), hw_dec's patch table (70,809) and delta tree (62,288),
