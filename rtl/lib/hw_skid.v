@@ -13,35 +13,39 @@ module hw_skid #(
 
   reg              out_valid_q;
   reg  [WIDTH-1:0] out_data_q;
-  reg              spare_valid_q;
+  reg              spare_empty_q;
   reg  [WIDTH-1:0] spare_data_q;
+
+  wire             spare_valid;
 
   wire             push;
   wire             pop;
   wire             out_load;
   wire             spare_load;
 
-  assign in_ready   = !spare_valid_q;
-  assign out_valid  = out_valid_q;
-  assign out_data   = out_data_q;
+  // the spare is held as empty so that in_ready is a flop
+  assign in_ready    = spare_empty_q;
+  assign out_valid   = out_valid_q;
+  assign out_data    = out_data_q;
 
-  assign push       = in_valid && !spare_valid_q;
-  assign pop        = out_valid_q && out_ready;
-  assign out_load   = !out_valid_q || pop;
-  assign spare_load = push && !out_load;
+  assign spare_valid = !spare_empty_q;
+  assign push        = in_valid && spare_empty_q;
+  assign pop         = out_valid_q && out_ready;
+  assign out_load    = !out_valid_q || pop;
+  assign spare_load  = push && !out_load;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       out_valid_q   <= 1'b0;
-      spare_valid_q <= 1'b0;
+      spare_empty_q <= 1'b1;
     end else begin
       if (out_load) begin
-        out_valid_q <= spare_valid_q || push;
+        out_valid_q <= spare_valid || push;
       end
       if (spare_load) begin
-        spare_valid_q <= 1'b1;
+        spare_empty_q <= 1'b0;
       end else if (out_load) begin
-        spare_valid_q <= 1'b0;
+        spare_empty_q <= 1'b1;
       end
     end
   end
@@ -49,7 +53,7 @@ module hw_skid #(
   // data registers are not reset; a valid flag guards each one
   always @(posedge clk) begin
     if (out_load) begin
-      out_data_q <= spare_valid_q ? spare_data_q : in_data;
+      out_data_q <= spare_valid ? spare_data_q : in_data;
     end
     if (spare_load) begin
       spare_data_q <= in_data;

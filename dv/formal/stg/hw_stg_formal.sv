@@ -142,7 +142,7 @@ module hw_stg_formal (
     for (genvar p = 0; p < PRODUCERS; p++) begin : g_skid_view
       assign skid_out_valid[p] = u_stg.g_skid[p].g_built.u_skid.out_valid_q;
       assign skid_out_last[p] = u_stg.g_skid[p].g_built.u_skid.out_data_q[SKID_LAST];
-      assign skid_spare_valid[p] = u_stg.g_skid[p].g_built.u_skid.spare_valid_q;
+      assign skid_spare_valid[p] = u_stg.g_skid[p].g_built.u_skid.spare_valid;
       assign skid_spare_last[p] = u_stg.g_skid[p].g_built.u_skid.spare_data_q[SKID_LAST];
     end
   endgenerate
