@@ -347,8 +347,10 @@ def run_job(desc, read_mem, *, inf_enable, flt_enable, filter_built=False, pb_bu
     outcomes = [first.outcome]
     units = {first.unit}
     for candidate in candidates[1:]:
-        # a unit upstream of the first fault may report a later fault of its own first
-        if candidate.unit == INF and first.unit >= INF or candidate.unit < first.unit and candidate.unit not in units:
+        # a unit upstream of the first fault may report a later fault of its own first, and an
+        # engine whose chunk adds no bytes ahead of a chunk-header fault may report first
+        engine_first = candidate.unit == INF and (first.unit >= INF or candidate.where == first.where)
+        if engine_first or candidate.unit < first.unit and candidate.unit not in units:
             outcomes.append(candidate.outcome)
             units.add(candidate.unit)
     bitmap = _bitmap(flags[:good - good % 8]) if desc.bmo_written else None

@@ -316,9 +316,3 @@ staging output line FIFO.
 - The CI command (`make lint elab test coverage formal mutants`) has not been timed end to
   end on an idle machine. Its coverage-instrumented simulator builds take about 20 minutes,
   so the run is expected to exceed the half-hour aim.
-- `test_hostile.test_hostile_cases` fails on the reference model, not on the block. When a
-  compressed chunk fails to inflate without adding decoded bytes and a later chunk header
-  is over the chunk-size limit (`dv/tests/cases/inflate_fault_before_chunk_fault.json`),
-  the block reports the inflate fault that comes first in the stream (`INF_TRUNCATED`),
-  while the model sorts both faults to the same decoded offset and accepts only
-  `CHUNK_OVER_LIMIT`. With decoded bytes between the two faults the model accepts either.
