@@ -17,22 +17,22 @@ ORFS = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/config.mk
 PARTITIONS ?= \
   inf_decode:hw_inf_decode:40 \
   inf_copy:hw_inf_copy:40 \
-  chk_walk:hw_chk_walk:14 \
+  chk_walk:hw_chk_walk:35 \
   stg_page:hw_stg_page:40 \
   stg_oq:hw_stg_oq:40 \
-  stg_ecc:hw_stg_ecc:8 \
+  stg_ecc:hw_stg_ecc:22 \
   hdr_parse:hw_hdr_parse:20 \
-  hdr_unpack:hw_hdr_unpack:25 \
+  hdr_unpack:hw_hdr_unpack:40 \
   dec_delta0:hw_dec_delta_level:7:LEVEL=0,META_W=146 \
-  dec_run:hw_dec_delta_run:7:META_W=146 \
-  dec_merge:hw_dec_merge:6:META_W=146 \
-  flt_sel:hw_flt_sel:8 \
-  flt_compact:hw_flt_compact:14 \
+  dec_run:hw_dec_delta_run:17:META_W=146 \
+  dec_merge:hw_dec_merge:16:META_W=146 \
+  flt_sel:hw_flt_sel:23 \
+  flt_compact:hw_flt_compact:38 \
   flt_pack:hw_flt_pack:30 \
   job_rd_req:hw_job_rd_req:40 \
   job_rd_land:hw_job_rd_land:40 \
-  job_table:hw_job_table:5 \
-  job_wr:hw_job_wr:11
+  job_table:hw_job_table:11 \
+  job_wr:hw_job_wr:30
 PNR_DIR ?= $(abspath $(CURDIR)/../build/pnr)
 partition_field = $(word $(2),$(subst :, ,$(filter $(1):%,$(PARTITIONS))))
 
