@@ -12,7 +12,7 @@ CELL_MODELS = $(sort $(wildcard $(CELL_DIR)/*RVT*.v)) $(CELL_DIR)/empty.v
 MACRO_MODELS = $(sort $(wildcard $(ROOT_DIR)/rtl/lib/macros/*.v))
 NETLIST = $(BUILD_DIR)/netlist.v
 SIM_DIR = $(BUILD_DIR)/sim
-TESTS = test_gate.test_gate_reset test_gate.test_gate_jobs
+TESTS = test_gate.test_gate_reset test_gate.test_gate_jobs test_gate.test_gate_four_jobs
 
 ifeq ($(GATE_SIM),1)
 

@@ -11,6 +11,7 @@ from orc_stim import mixed_stream
 RESET_CYCLES = 16
 RUN_CYCLES = 400
 VALUES = 300
+SMALL_VALUES = 40
 
 # every valid, ready and interrupt output of the top
 CONTROLS = (
@@ -134,6 +135,37 @@ async def test_gate_jobs(dut):
 
     await env.run([plain, packed], cycles=20_000)
     for job in (plain, packed):
+        assert job.expected.record.status == orc.STATUS_DONE, f"model says '{job.label}' fails"
+    await env.finish()
+    dut._log.info("%d write beats, %d disabled byte lanes held x", counts["beats"], counts["lanes"])
+
+
+@cocotb.test()
+async def test_gate_four_jobs(dut):
+    # One job in every slot, so that each slot's fields are loaded from a descriptor before
+    # the first token reaches the packer. The netlist's packer combines the widths of all
+    # slots, and a slot that has never held a job is x there (test_gate_jobs).
+    env = await orc.make_env(dut, "test_gate_four_jobs")
+    counts = {"beats": 0, "lanes": 0}
+    guard_write_data(env, counts)
+    rng = env.rng
+
+    data, _ = mixed_stream(rng, VALUES, 32)
+    plain = env.job(data, VALUES, width=32, codec=CODEC_NONE, label=f"plain {VALUES} values")
+
+    data, _ = mixed_stream(rng, VALUES, 64, signed=True)
+    framed = chunks.frame(data, [(len(data), chunks.ZLIB)])
+    packed = env.job(framed, VALUES, width=64, signed=True, codec=CODEC_ZLIB, label=f"zlib {VALUES} values")
+
+    small = []
+    for width in (8, 16):
+        data, _ = mixed_stream(rng, SMALL_VALUES, width)
+        small.append(env.job(data, SMALL_VALUES, width=width, codec=CODEC_NONE,
+                             label=f"plain {SMALL_VALUES} values at {width} bits"))
+
+    jobs = [plain, packed, *small]
+    await env.run(jobs, cycles=20_000)
+    for job in jobs:
         assert job.expected.record.status == orc.STATUS_DONE, f"model says '{job.label}' fails"
     await env.finish()
     dut._log.info("%d write beats, %d disabled byte lanes held x", counts["beats"], counts["lanes"])
