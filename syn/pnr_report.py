@@ -85,6 +85,7 @@ def final_metrics(log_dir):
         "cells": "finish__design__instance__count__stdcell",
         "macros": "finish__design__instance__count__macros",
         "area": "finish__design__instance__area",
+        "die": "finish__design__die__area",
     }
     values = {}
     for key, name in wanted.items():
@@ -134,7 +135,7 @@ def main():
     parser.add_argument("partitions", nargs="+", type=Path)
     args = parser.parse_args()
 
-    header = ("partition", "module", "cells", "macros", "area um2", "WC setup", "WC hold",
+    header = ("partition", "module", "cells", "macros", "cell um2", "die um2", "WC setup", "WC hold",
               "BC setup", "BC hold", "DRC", "unrouted", "minutes")
     rows = []
     failures = []
@@ -145,7 +146,7 @@ def main():
             failures.append(str(error))
             continue
         rows.append((result["partition"], result["module"], str(result["cells"]), str(result["macros"]),
-                     f"{result['area']:.0f}", *(f"{result[f'{c} {k}']:.1f}" for k in CORNERS for c in CHECKS),
+                     f"{result['area']:.0f}", f"{result['die']:.0f}", *(f"{result[f'{c} {k}']:.1f}" for k in CORNERS for c in CHECKS),
                      str(result["drc"]), str(result["unrouted"]), f"{result['minutes']:.0f}"))
         for corner in CORNERS:
             for check in CHECKS:

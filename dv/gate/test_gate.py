@@ -12,6 +12,7 @@ RESET_CYCLES = 16
 RUN_CYCLES = 400
 VALUES = 300
 SMALL_VALUES = 40
+SLOW_READ_LATENCY = 300
 
 # every valid, ready and interrupt output of the top
 CONTROLS = (
@@ -142,10 +143,11 @@ async def test_gate_jobs(dut):
 
 @cocotb.test()
 async def test_gate_four_jobs(dut):
-    # One job in every slot, so that each slot's fields are loaded from a descriptor before
-    # the first token reaches the packer. The netlist's packer combines the widths of all
-    # slots, and a slot that has never held a job is x there (test_gate_jobs).
+    # One job in every slot, and reads slow enough that all four descriptors are loaded
+    # before the first data arrives. The netlist's packer combines the widths of all slots,
+    # and a slot that has never held a job is x there (test_gate_jobs).
     env = await orc.make_env(dut, "test_gate_four_jobs")
+    env.mem.set_latency(read=SLOW_READ_LATENCY)
     counts = {"beats": 0, "lanes": 0}
     guard_write_data(env, counts)
     rng = env.rng
