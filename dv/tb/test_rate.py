@@ -12,6 +12,7 @@ from orc_stim import column_stream
 RUNS = 64
 RUN_VALUES = 512
 REPEAT_RUNS = 8192
+REPEAT_TARGET = 1.0
 TARGET_BEATS = 0.90
 INFLATE_JOBS = 4
 INFLATE_CHUNKS = 8
@@ -156,9 +157,10 @@ async def repeat_case(dut, width):
     cycles = bursts[-2][0] - bursts[0][0]
 
     # the output port carries 64 bytes per cycle, so a run of c values needs max(1, c w / 512) cycles
-    target = len(counts) / sum(max(1.0, count * width / 512) for count in counts)
-    note = ", port limit" if target < 1.0 else ""
-    report("repeat", width, runs / cycles, "runs/cycle", target, note)
+    bound = len(counts) / sum(max(1.0, count * width / 512) for count in counts)
+    rate = runs / cycles
+    note = f", missed, write port bound {bound:.3f}" if rate < REPEAT_TARGET else ""
+    report("repeat", width, rate, "runs/cycle", REPEAT_TARGET, note)
 
 
 @cocotb.test(timeout_time=20, timeout_unit="ms")

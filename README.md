@@ -6,7 +6,7 @@ reads the stream over one 512-bit AXI4 manager port, removes the ORC compression
 decodes the RLEv2 runs 16 values per cycle, packs the values at the job's output width,
 writes them to the output window and finishes each job with a 64-byte completion record.
 A bad stream ends its own job with an error code and offset. The RTL is Verilog-2005 for
-one clock of 333 MHz on ASAP7.
+one clock of 333 MHz on ASAP7. This is release 1.0.
 
 ```
  AXI4-Lite ──> hw_job: registers, 16-slot ring, fetch and check, job table, records
@@ -58,7 +58,8 @@ make lint elab test coverage formal mutants
 | `make mutants` | planted-fault runs of `dv/mutants/mutants.tsv` |
 | `make rate` | decoder, inflate, recovery and abort-all figures under the target conditions (outside CI) |
 | `make synth` | Yosys and timing at 3.0 ns through the OpenROAD flow at ASAP7 (outside CI) |
-| `make gate` | reset from x and two jobs on the netlist of `make synth` in Icarus, see `dv/gate/README.rst` (outside CI) |
+| `make pnr` | placement and routing of each partition listed in `syn/Makefile` at both corners, and the table of their results (outside CI, about 40 minutes a partition) |
+| `make gate` | reset from x and the job tests on the netlist of `make synth` in Icarus, see `dv/gate/README.rst` (outside CI) |
 
 ## Features
 
@@ -99,7 +100,7 @@ Cycle counts come from simulation with the memory model at 150 cycles of read la
 | patched-base runs, 64-bit output | >= 0.9 beats/cycle | 0.970 | `make rate` |
 | predicate, every row selected, 32 / 64-bit | reported | 0.956 / 0.984 | `make rate` |
 | short repeats, 8, 16, 32-bit output | >= 1 run/cycle | 1.000 | `make rate` |
-| short repeats, 64-bit output | >= 1 run/cycle | 0.955, missed: the port limit of this stream is 0.955 | `make rate` |
+| short repeats, 64-bit output | >= 1 run/cycle | 0.955, missed: bound by the 512-bit write port | `make rate` |
 | inflate at the top level, four zlib jobs, 36 chunks of up to 16 KiB, while all eight engines are busy | >= 6 bytes/cycle | 9.41 (ratio 1.67) | `make rate` |
 | inflate unit alone, eight engines, 16 KiB chunks | >= 6 bytes/cycle | 8.85 (ratio 1.7) | `make -C dv/unit/inf rate` |
 | failed job's record after detection | <= 4,000 cycles | 182 | `make rate` |
