@@ -12,7 +12,14 @@ CELL_MODELS = $(sort $(wildcard $(CELL_DIR)/*RVT*.v)) $(CELL_DIR)/empty.v
 MACRO_MODELS = $(sort $(wildcard $(ROOT_DIR)/rtl/lib/macros/*.v))
 NETLIST = $(BUILD_DIR)/netlist.v
 SIM_DIR = $(BUILD_DIR)/sim
-TESTS = test_gate.test_gate_reset test_gate.test_gate_jobs test_gate.test_gate_four_jobs
+TESTS = test_gate.test_gate_reset test_gate.test_gate_jobs test_gate.test_gate_four_jobs \
+  test_gate.test_gate_jobs_known_start
+
+# known start: every flop and macro word starts at 0 or 1 from KNOWN_SEED
+KNOWN_SEED ?= 1
+KNOWN_DIR = $(BUILD_DIR)/known
+KNOWN_NETLIST = $(KNOWN_DIR)/netlist.v
+KNOWN_MACROS = $(addprefix $(KNOWN_DIR)/macros/,$(notdir $(MACRO_MODELS)))
 
 ifeq ($(GATE_SIM),1)
 
@@ -20,8 +27,13 @@ ifeq ($(GATE_SIM),1)
 SIM = icarus
 TOPLEVEL_LANG = verilog
 COCOTB_TOPLEVEL = hw_orc
+ifeq ($(GATE_START),known)
+SIM_BUILD = $(KNOWN_DIR)/sim
+VERILOG_SOURCES = $(KNOWN_NETLIST) $(KNOWN_MACROS) $(CELL_MODELS)
+else
 SIM_BUILD = $(SIM_DIR)
 VERILOG_SOURCES = $(NETLIST) $(MACRO_MODELS) $(CELL_MODELS)
+endif
 COMPILE_ARGS += -gno-specify
 export ORC_INF_ENABLE = 1
 export ORC_FLT_ENABLE = 1
@@ -38,9 +50,9 @@ SUB = $(MAKE) --no-print-directory -f $(GATE_DIR)/Makefile GATE_SIM=1 BUILD_DIR=
   GATE_NETLIST=$(GATE_NETLIST) FLOW_HOME=$(FLOW_HOME)
 MEASURE = /usr/bin/time -f '%e s, peak %M KB'
 
-.PHONY: all inputs cells netlist build clean
+.PHONY: all inputs cells netlist build known-netlist known-build clean
 
-all: inputs cells build
+all: inputs cells build known-build
 	@rm -f $(addprefix $(BUILD_DIR)/results/,$(addsuffix .xml,$(TESTS)))
 	@$(MAKE) --no-print-directory -k $(addprefix run-,$(TESTS)) || true
 	@$(PYTHON) $(ROOT_DIR)/dv/tb/summary.py $(BUILD_DIR)/results $(addprefix gate.,$(TESTS))
@@ -73,13 +85,29 @@ build: $(NETLIST)
 	@$(MEASURE) $(SUB) sim-build > $(BUILD_DIR)/compile.log 2>&1; status=$$?; \
 	  grep -v 'sorry: ifnone with an edge-sensitive path' $(BUILD_DIR)/compile.log; exit $$status
 
-# one simulation per test
+known-netlist: $(KNOWN_NETLIST)
+
+$(KNOWN_NETLIST): $(GATE_NETLIST) $(GATE_DIR)/inline_cells.py $(MACRO_MODELS) | inputs
+	@mkdir -p $(KNOWN_DIR)
+	@echo "inlining the cells of $(GATE_NETLIST) with a known start from seed $(KNOWN_SEED)"
+	@$(MEASURE) $(PYTHON) $(GATE_DIR)/inline_cells.py --models $(CELL_MODELS) --netlist $(GATE_NETLIST) \
+	  --seed $(KNOWN_SEED) --macros $(MACRO_MODELS) --macro-out $(KNOWN_DIR)/macros --out $@.part
+	@mv $@.part $@
+
+known-build: $(KNOWN_NETLIST)
+	@echo "compiling the known-start netlist with iverilog"
+	@mkdir -p $(KNOWN_DIR)/sim
+	@$(MEASURE) $(SUB) GATE_START=known sim-build > $(KNOWN_DIR)/compile.log 2>&1; status=$$?; \
+	  grep -v 'sorry: ifnone with an edge-sensitive path' $(KNOWN_DIR)/compile.log; exit $$status
+
+# one simulation per test, on the known-start netlist for the tests named so
 run-%:
 	@name=$*; module=$${name%%.*}; \
+	case $$name in *_known_start) start=known;; *) start=x;; esac; \
 	mkdir -p $(BUILD_DIR)/results $(BUILD_DIR)/run/$$name; \
 	rm -f $(BUILD_DIR)/results/gate.$$name.xml; \
 	cd $(BUILD_DIR)/run/$$name && \
-	$(MEASURE) -o $(BUILD_DIR)/results/gate.$$name.time $(SUB) COCOTB_TEST_MODULES=$$module \
+	$(MEASURE) -o $(BUILD_DIR)/results/gate.$$name.time $(SUB) GATE_START=$$start COCOTB_TEST_MODULES=$$module \
 	  COCOTB_TEST_FILTER='^'"$$name"'$$$$' COCOTB_RESULTS_FILE=$(BUILD_DIR)/results/gate.$$name.xml \
 	  COCOTB_RANDOM_SEED=1 $(BUILD_DIR)/results/gate.$$name.xml > $(BUILD_DIR)/results/gate.$$name.log 2>&1; \
 	status=$$?; \

@@ -3,6 +3,7 @@
 
 import argparse
 import itertools
+import random
 import re
 import sys
 from pathlib import Path
@@ -13,6 +14,8 @@ MODULE_RE = re.compile(r"^\s*module\s+(\w+)\s*\(([^)]*)\)\s*;", re.M)
 GATE_RE = re.compile(r"^(\w+)\s*\(([^()]*)\)\s*;$")
 INSTANCE_RE = re.compile(r"^(\s*)(\w+)\s+(\\\S+|\w+)\s*\($")
 PIN_RE = re.compile(r"\.(\w+)\(([^()]*)\)")
+MEMORY_RE = re.compile(r"^\s*reg\s+\[(\d+):0\]\s+(\w+)\s*\[0:(\d+)\]\s*;", re.M)
+OUTPUT_REG_RE = re.compile(r"\boutput\s+reg\s+\[(\d+):0\]\s+(\w+)")
 NOTIFIER = "\\gate_notifier "
 RANDOM_STEPS = 20_000
 
@@ -27,6 +30,7 @@ class Cell:
         self.regs = []
         self.gates = []
         self.sequential = False
+        self.held = set()
 
 
 def strip_comments(text):
@@ -61,6 +65,8 @@ def parse_cell(name, ports, body, primitives):
         return None
     if cell.regs and (not cell.sequential or cell.regs != ["notifier"]):
         return None
+    feeds = {item for kind, items in cell.gates if kind in primitives for item in items[1:]}
+    cell.held = {items[0] for kind, items in cell.gates if kind in primitives and items[0] not in feeds}
     return cell
 
 
@@ -76,6 +82,56 @@ def read_cells(paths):
             if cell is not None:
                 cells[cell.name] = cell
     return cells
+
+
+def read_primitives(paths):
+    found = {}
+    for path in paths:
+        text = strip_comments(Path(path).read_text())
+        for match in re.finditer(r"\bprimitive\s+(\w+).*?\bendprimitive\b", text, flags=re.S):
+            found.setdefault(match.group(1), match.group(0))
+    return found
+
+
+def known_name(kind, bit):
+    return f"gate_{kind}_{bit}"
+
+
+def known_primitive(text, bit):
+    # The model's primitive that starts at a given value. A data change while the clock is
+    # still undriven at time 0 would otherwise set it to x, so such a change holds the state.
+    header = re.match(r"primitive\s+(\w+)\s*\(([^)]*)\)\s*;", text)
+    ports = [item.strip() for item in header.group(2).split(",")]
+    state = re.search(r"\breg\s+(\w+)\s*;", text)
+    inputs = re.search(r"\binput\s+([^;]*);", text)
+    if state is None or inputs is None or "clk" not in ports or "d" not in ports:
+        raise SystemExit(f"primitive {header.group(1)} has no state, clock or data to start from")
+    row = " ".join({"clk": "x", "d": "*", "v": "?", "xcr": "?"}.get(port, "0") for port in ports[1:])
+    text = text.replace(header.group(1), known_name(header.group(1), bit), 1)
+    text = text.replace(inputs.group(0), f"{inputs.group(0)}\n  initial {state.group(1)} = 1'b{bit};", 1)
+    text = re.sub(r"\btable\b", f"table\n    {row} : ? : -;", text, count=1)
+    return text + "\n"
+
+
+def known_macro(text, name):
+    # the macro model with its memory and read register loaded from INIT_SEED at time 0
+    stores = [(int(width) + 1, reg, int(last) + 1) for width, reg, last in MEMORY_RE.findall(text)]
+    outputs = [(int(width) + 1, reg) for width, reg in OUTPUT_REG_RE.findall(text)]
+    if not stores or not outputs:
+        raise SystemExit(f"macro model {name} has no memory or output register")
+
+    def draw(width):
+        return "{" + ", ".join(["$random(init_seed)"] * (-(-width // 32))) + "}"
+
+    lines = ["", "  parameter INIT_SEED = 1;", "  integer init_seed;", "  integer init_word;", "",
+             "  initial begin", "    init_seed = INIT_SEED;"]
+    for width, reg, depth in stores:
+        lines += [f"    for (init_word = 0; init_word < {depth}; init_word = init_word + 1) begin",
+                  f"      {reg}[init_word] = {draw(width)};", "    end"]
+    lines += [f"    {reg} = {draw(width)};" for width, reg in outputs]
+    lines += ["  end", ""]
+    end = text.rindex("endmodule")
+    return text[:end].rstrip("\n") + "\n" + "\n".join(lines) + "\n" + text[end:]
 
 
 def escaped(name):
@@ -181,13 +237,17 @@ def inline(cell, instance, pins, indent, state):
     used = {item for _, items in gates for item in items}
     lines += [f"{indent}wire {terminals[wire]};" for wire in cell.wires if wire in used and wire in outputs]
     for kind, items in gates:
+        if state["random"] is not None and items[0] in cell.held:
+            state["held"].add(kind)
+            kind = known_name(kind, state["random"].getrandbits(1))
         lines.append(f"{indent}{kind} ({', '.join(terminals.get(item, item) for item in items)});")
     return lines
 
 
-def rewrite(source, target, cells):
+def rewrite(source, target, cells, seed=None, macros=(), primitives=None):
     counts = {}
-    state = {"dummy": 0, "notifier": False, "primitives": set()}
+    state = {"dummy": 0, "notifier": False, "primitives": set(), "held": set(),
+             "random": None if seed is None else random.Random(seed)}
     pending = None
     for line in source:
         if pending is not None:
@@ -206,6 +266,10 @@ def rewrite(source, target, cells):
         if stripped.startswith("(*") and stripped.endswith("*)"):
             continue
         match = INSTANCE_RE.match(line.rstrip("\n"))
+        if match is not None and match.group(2) in macros and state["random"] is not None:
+            seed_value = state["random"].getrandbits(31)
+            line = line.replace(match.group(2), f"{match.group(2)} #(.INIT_SEED({seed_value}))", 1)
+            counts[match.group(2)] = counts.get(match.group(2), 0) + 1
         if match is not None and match.group(2) in cells:
             instance = match.group(3)
             if instance.startswith("\\"):
@@ -217,6 +281,9 @@ def rewrite(source, target, cells):
         raise SystemExit(f"netlist ends inside instance {pending[2]} of {pending[1]}")
     for name in sorted(state["primitives"]):
         target.write("\n" + udp(cells[name]))
+    for name in sorted(state["held"]):
+        for bit in (0, 1):
+            target.write("\n" + known_primitive(primitives[name], bit))
     return counts, state["dummy"]
 
 
@@ -294,6 +361,9 @@ def main():
     parser.add_argument("--netlist", help="netlist to read")
     parser.add_argument("--out", required=True, help="netlist or testbench to write")
     parser.add_argument("--check", action="store_true", help="write the cell testbench")
+    parser.add_argument("--seed", type=int, help="start every flop and macro word at a 0 or 1 drawn from this seed")
+    parser.add_argument("--macros", nargs="*", default=[], help="macro models to copy with a known start")
+    parser.add_argument("--macro-out", help="folder for the copied macro models")
     args = parser.parse_args()
 
     cells = read_cells(args.models)
@@ -306,10 +376,24 @@ def main():
 
     if not args.netlist or not Path(args.netlist).is_file():
         raise SystemExit(f"no netlist at {args.netlist}")
+    macros = {}
+    if args.seed is not None:
+        if not args.macros or not args.macro_out:
+            raise SystemExit("a known start needs the macro models and a folder for their copies")
+        Path(args.macro_out).mkdir(parents=True, exist_ok=True)
+        for path in args.macros:
+            name = Path(path).stem
+            macros[name] = known_macro(Path(path).read_text(), name)
     with open(args.netlist) as source, open(args.out, "w") as target:
-        counts, dummy = rewrite(source, target, cells)
-    print(f"{sum(counts.values())} instances of {len(counts)} cells inlined, "
+        counts, dummy = rewrite(source, target, cells, args.seed, macros, read_primitives(args.models))
+    for name, text in macros.items():
+        Path(args.macro_out, f"{name}.v").write_text(text)
+    inlined = {name: count for name, count in counts.items() if name not in macros}
+    print(f"{sum(inlined.values())} instances of {len(inlined)} cells inlined, "
           f"{dummy} unconnected outputs")
+    if args.seed is not None:
+        started = sum(count for name, count in counts.items() if name in macros)
+        print(f"flops and {started} macros start from seed {args.seed}")
     return 0
 
 

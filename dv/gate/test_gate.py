@@ -120,8 +120,8 @@ async def test_gate_reset(dut):
     assert not unknown, f"outputs not 0 or 1 after reset: {', '.join(sorted(unknown))}"
 
 
-@cocotb.test()
-async def test_gate_jobs(dut):
+async def run_two_jobs(dut):
+    # both tests draw their jobs from the seed of test_gate_jobs
     env = await orc.make_env(dut, "test_gate_jobs")
     counts = {"beats": 0, "lanes": 0}
     guard_write_data(env, counts)
@@ -139,6 +139,17 @@ async def test_gate_jobs(dut):
         assert job.expected.record.status == orc.STATUS_DONE, f"model says '{job.label}' fails"
     await env.finish()
     dut._log.info("%d write beats, %d disabled byte lanes held x", counts["beats"], counts["lanes"])
+
+
+@cocotb.test()
+async def test_gate_jobs(dut):
+    await run_two_jobs(dut)
+
+
+@cocotb.test()
+async def test_gate_jobs_known_start(dut):
+    # only on the known-start netlist, where every flop and macro word starts at 0 or 1
+    await run_two_jobs(dut)
 
 
 @cocotb.test()
