@@ -62,7 +62,8 @@ inputs:
 	@for file in $(CELL_MODELS); do test -f $$file || { echo "no cell models at $$file"; exit 1; }; done
 	@test -n "$(filter %SEQ_RVT_TT_220101.v,$(CELL_MODELS))" || { echo "no sequential cell models in $(CELL_DIR)"; exit 1; }
 
-# the inlined cells against their models, on every input of 0, 1 and x
+# the inlined cells against their models, on every input of 0, 1 and x, then the
+# known-start flops on 0 and 1
 cells: inputs
 	@mkdir -p $(BUILD_DIR)/cells
 	@$(PYTHON) $(GATE_DIR)/inline_cells.py --check --models $(CELL_MODELS) --out $(BUILD_DIR)/cells/check.v
@@ -70,6 +71,12 @@ cells: inputs
 	  > $(BUILD_DIR)/cells/compile.log 2>&1 || { cat $(BUILD_DIR)/cells/compile.log; exit 1; }
 	@vvp -n $(BUILD_DIR)/cells/check.vvp > $(BUILD_DIR)/cells/check.log 2>&1; \
 	  grep -v '\$$finish' $(BUILD_DIR)/cells/check.log; grep -q '^PASS' $(BUILD_DIR)/cells/check.log
+	@$(PYTHON) $(GATE_DIR)/inline_cells.py --check --seed $(KNOWN_SEED) --models $(CELL_MODELS) \
+	  --out $(BUILD_DIR)/cells/known.v
+	@iverilog -gno-specify -s tb_known -o $(BUILD_DIR)/cells/known.vvp $(BUILD_DIR)/cells/known.v $(CELL_MODELS) \
+	  > $(BUILD_DIR)/cells/known_compile.log 2>&1 || { cat $(BUILD_DIR)/cells/known_compile.log; exit 1; }
+	@vvp -n $(BUILD_DIR)/cells/known.vvp > $(BUILD_DIR)/cells/known.log 2>&1; \
+	  grep -v '\$$finish' $(BUILD_DIR)/cells/known.log; grep -q '^PASS' $(BUILD_DIR)/cells/known.log
 
 netlist: $(NETLIST)
 

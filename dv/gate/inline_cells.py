@@ -287,10 +287,14 @@ def rewrite(source, target, cells, seed=None, macros=(), primitives=None):
     return counts, state["dummy"]
 
 
-def write_check(cells, path):
+class Lines(list):
+    def write(self, text):
+        self.append(text)
+
+
+def compared_cells(cells, names, seed=None, primitives=None):
     # every cell twice, as an instance of its model and inlined, on the same inputs
-    widest = max(len(cell.inputs) for cell in cells.values())
-    names = sorted(cells)
+    widest = max(len(cells[name].inputs) for name in names)
     instances = []
     for position, name in enumerate(names):
         cell = cells[name]
@@ -300,14 +304,15 @@ def write_check(cells, path):
     header = "module cells_{kind} (\n  input wire [%d:0] cell_in,\n  output wire [%d:0] cell_out\n);\n" % (
         widest - 1, len(names) - 1)
     model = header.format(kind="model") + "".join(instances) + "endmodule\n"
-
-    class Lines(list):
-        def write(self, text):
-            self.append(text)
-
     inlined = Lines()
     lines = (header.format(kind="inline") + "".join(instances) + "endmodule\n").splitlines(keepends=True)
-    rewrite(lines, inlined, cells)
+    rewrite(lines, inlined, cells, seed, primitives=primitives)
+    return widest, model + "".join(inlined)
+
+
+def write_check(cells, path):
+    names = sorted(cells)
+    widest, modules = compared_cells(cells, names)
     bench = f"""`timescale 1ns / 1ps
 module tb_cells;
   reg [{widest - 1}:0] stimulus;
@@ -351,7 +356,52 @@ module tb_cells;
   end
 endmodule
 """
-    Path(path).write_text(model + "".join(inlined) + bench)
+    Path(path).write_text(modules + bench)
+    return names
+
+
+def write_known_check(cells, primitives, seed, path):
+    # The known-start flops must be known once the inputs are, and must follow their models
+    # on random 0 and 1 inputs from the step at which every model output is known.
+    names = sorted(name for name, cell in cells.items() if cell.sequential)
+    widest, modules = compared_cells(cells, names, seed, primitives)
+    bench = f"""`timescale 1ns / 1ps
+module tb_known;
+  reg [{widest - 1}:0] stimulus;
+  wire [{len(names) - 1}:0] model_out;
+  wire [{len(names) - 1}:0] inline_out;
+  integer step;
+  integer digit;
+  integer first;
+  integer errors;
+  cells_model u_model (.cell_in(stimulus), .cell_out(model_out));
+  cells_inline u_inline (.cell_in(stimulus), .cell_out(inline_out));
+  initial begin
+    errors = 0;
+    first = -1;
+    stimulus = 0;
+    #1;
+    if (^inline_out === 1'bx) begin
+      $display("unknown after the start: %b", inline_out);
+      errors = errors + 1;
+    end
+    for (step = 0; step < {RANDOM_STEPS}; step = step + 1) begin
+      for (digit = 0; digit < {widest}; digit = digit + 1) stimulus[digit] = $urandom % 2;
+      #1;
+      if (first < 0 && ^model_out !== 1'bx) first = step;
+      if (first >= 0 && model_out !== inline_out) begin
+        if (errors < 20) $display("differs at step %0d input %b: model %b inline %b", step, stimulus, model_out, inline_out);
+        errors = errors + 1;
+      end
+    end
+    if (first < 0) $display("FAIL the models never became known");
+    else if (errors == 0) $display("PASS {len(names)} known-start flops, latches and clock gates match their models on %0d random steps", {RANDOM_STEPS} - first);
+    else $display("FAIL %0d steps differ", errors);
+    $finish;
+  end
+endmodule
+"""
+    Path(path).write_text(modules + bench)
     return names
 
 
@@ -369,6 +419,10 @@ def main():
     cells = read_cells(args.models)
     if not cells:
         raise SystemExit("no cell found in the models")
+    if args.check and args.seed is not None:
+        names = write_known_check(cells, read_primitives(args.models), args.seed, args.out)
+        print(f"{len(names)} sequential cells in the known-start testbench")
+        return 0
     if args.check:
         names = write_check(cells, args.out)
         print(f"{len(names)} cells in the testbench")
