@@ -58,7 +58,7 @@ make lint elab test coverage formal mutants
 | `make mutants` | planted-fault runs of `dv/mutants/mutants.tsv` |
 | `make rate` | decoder, inflate, recovery and abort-all figures under the target conditions (outside CI) |
 | `make synth` | Yosys and timing at 3.0 ns through the OpenROAD flow at ASAP7 (outside CI) |
-| `make gate` | reset from x and two jobs on the netlist of `make synth` in Icarus, see `dv/gate/README.rst` (outside CI) |
+| `make gate` | reset from x, jobs from x and from a known start on the netlist of `make synth` in Icarus, see `dv/gate/README.rst` (outside CI) |
 
 ## Features
 
@@ -249,6 +249,8 @@ staging output line FIFO.
   slots 2 and 3, never written and not reset, reach its offset register in the netlist
   before the first token. With those widths forced to a known value the packer output is
   known, which points to x-pessimism of the synthesized logic (see `dv/gate/README.rst`).
+  The same two jobs pass on the netlist when every register starts at 0 or 1
+  (`gate.test_gate.test_gate_jobs_known_start`, one seed).
 - Partition sizes. The aim is that the hardest logic of every unit can be laid out in
   partitions of about 40,000 cells. These submodules are above it (`make synth`): hw_hdr's window
   (65,691) and patch list (49,253), and one inflate engine as a whole (74,136, its decoder alone 35,994). A unit synthesis of
