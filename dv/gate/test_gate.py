@@ -120,9 +120,10 @@ async def test_gate_reset(dut):
     assert not unknown, f"outputs not 0 or 1 after reset: {', '.join(sorted(unknown))}"
 
 
-async def run_two_jobs(dut):
-    # both tests draw their jobs from the seed of test_gate_jobs
-    env = await orc.make_env(dut, "test_gate_jobs")
+async def run_jobs(dut, name, small_widths=(), read_latency=None):
+    env = await orc.make_env(dut, name)
+    if read_latency is not None:
+        env.mem.set_latency(read=read_latency)
     counts = {"beats": 0, "lanes": 0}
     guard_write_data(env, counts)
     rng = env.rng
@@ -134,8 +135,14 @@ async def run_two_jobs(dut):
     framed = chunks.frame(data, [(len(data), chunks.ZLIB)])
     packed = env.job(framed, VALUES, width=64, signed=True, codec=CODEC_ZLIB, label=f"zlib {VALUES} values")
 
-    await env.run([plain, packed], cycles=20_000)
-    for job in (plain, packed):
+    jobs = [plain, packed]
+    for width in small_widths:
+        data, _ = mixed_stream(rng, SMALL_VALUES, width)
+        jobs.append(env.job(data, SMALL_VALUES, width=width, codec=CODEC_NONE,
+                            label=f"plain {SMALL_VALUES} values at {width} bits"))
+
+    await env.run(jobs, cycles=20_000)
+    for job in jobs:
         assert job.expected.record.status == orc.STATUS_DONE, f"model says '{job.label}' fails"
     await env.finish()
     dut._log.info("%d write beats, %d disabled byte lanes held x", counts["beats"], counts["lanes"])
@@ -143,13 +150,14 @@ async def run_two_jobs(dut):
 
 @cocotb.test()
 async def test_gate_jobs(dut):
-    await run_two_jobs(dut)
+    await run_jobs(dut, "test_gate_jobs")
 
 
 @cocotb.test()
 async def test_gate_jobs_known_start(dut):
-    # only on the known-start netlist, where every flop and macro word starts at 0 or 1
-    await run_two_jobs(dut)
+    # only on the known-start netlist, where every flop and macro word starts at 0 or 1; the
+    # jobs are drawn from the seed of test_gate_jobs
+    await run_jobs(dut, "test_gate_jobs")
 
 
 @cocotb.test()
@@ -157,28 +165,4 @@ async def test_gate_four_jobs(dut):
     # One job in every slot, and reads slow enough that all four descriptors are loaded
     # before the first data arrives. The netlist's packer combines the widths of all slots,
     # and a slot that has never held a job is x there (test_gate_jobs).
-    env = await orc.make_env(dut, "test_gate_four_jobs")
-    env.mem.set_latency(read=SLOW_READ_LATENCY)
-    counts = {"beats": 0, "lanes": 0}
-    guard_write_data(env, counts)
-    rng = env.rng
-
-    data, _ = mixed_stream(rng, VALUES, 32)
-    plain = env.job(data, VALUES, width=32, codec=CODEC_NONE, label=f"plain {VALUES} values")
-
-    data, _ = mixed_stream(rng, VALUES, 64, signed=True)
-    framed = chunks.frame(data, [(len(data), chunks.ZLIB)])
-    packed = env.job(framed, VALUES, width=64, signed=True, codec=CODEC_ZLIB, label=f"zlib {VALUES} values")
-
-    small = []
-    for width in (8, 16):
-        data, _ = mixed_stream(rng, SMALL_VALUES, width)
-        small.append(env.job(data, SMALL_VALUES, width=width, codec=CODEC_NONE,
-                             label=f"plain {SMALL_VALUES} values at {width} bits"))
-
-    jobs = [plain, packed, *small]
-    await env.run(jobs, cycles=20_000)
-    for job in jobs:
-        assert job.expected.record.status == orc.STATUS_DONE, f"model says '{job.label}' fails"
-    await env.finish()
-    dut._log.info("%d write beats, %d disabled byte lanes held x", counts["beats"], counts["lanes"])
+    await run_jobs(dut, "test_gate_four_jobs", small_widths=(8, 16), read_latency=SLOW_READ_LATENCY)
