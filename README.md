@@ -304,8 +304,8 @@ known-start tests were added.
 
 ## Known issues
 
-- Only five of the 18 partitions listed in `syn/Makefile` were laid out (see
-  Layout), so hw_flt and hw_job have no laid-out partition, and the other partitions of the list,
+- Only five of the 18 partitions listed in `syn/Makefile` were laid out (see Layout), so
+  hw_flt and hw_job have no laid-out partition, and the other partitions of the list,
   among them an inflate engine's symbol loop and table build (`inf_decode`), have not been
   laid out. The flow took 20 to 47 minutes a partition. `inf_copy` misses hold at the BC
   corner by 12.3 ps on a write-data pin of a history macro after routing, so `make pnr`
@@ -335,7 +335,7 @@ known-start tests were added.
   The x enters in hw_flt_pack, whose offset register loads x at the first token. In the
   two-job test the widths of job slots 2 and 3, never written and not reset, reach it, and
   with those widths forced the packer output is known. With a job in every slot the x
-  still appears, so other registers without reset reach it too. The same two jobs pass on
+  still appears, so something other than those widths carries x there too. The same two jobs pass on
   the netlist when every register starts at 0 or 1 (`test_gate_jobs_known_start`, one
   seed), which points to x-pessimism of the synthesized logic. The gate path has not been
   traced, and the packer's netlist has not been checked for equivalence with its RTL.
