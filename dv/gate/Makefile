@@ -21,6 +21,18 @@ KNOWN_DIR = $(BUILD_DIR)/known
 KNOWN_NETLIST = $(KNOWN_DIR)/netlist.v
 KNOWN_MACROS = $(addprefix $(KNOWN_DIR)/macros/,$(notdir $(MACRO_MODELS)))
 
+# one unit from its own netlist (make -C syn unit TOP=<unit>) inside the RTL of the rest of hw_orc,
+# from an all-x start; UNIT_DUMP=1 also dumps the unit's nets for x_cone.py
+UNIT ?= hw_flt
+UNIT_NETLIST ?= $(ROOT_DIR)/build/synth/$(UNIT)/results/asap7/$(UNIT)/base/1_2_yosys.v
+UNIT_DUMP ?= 0
+override UNIT_NETLIST := $(abspath $(UNIT_NETLIST))
+UNIT_DIR = $(BUILD_DIR)/unit/$(UNIT)
+UNIT_LIST = $(wildcard $(ROOT_DIR)/rtl/*/$(UNIT).f)
+UNIT_RTL = $(wildcard $(ROOT_DIR)/rtl/*/$(UNIT).v)
+UNIT_INSTANCE = hw_orc.$(patsubst hw_%,u_%,$(UNIT))
+UNIT_TESTS = test_gate.test_gate_jobs test_gate.test_gate_four_jobs
+
 ifeq ($(GATE_SIM),1)
 
 # cocotb half, entered for the build and once per test
@@ -30,6 +42,15 @@ COCOTB_TOPLEVEL = hw_orc
 ifeq ($(GATE_START),known)
 SIM_BUILD = $(KNOWN_DIR)/sim
 VERILOG_SOURCES = $(KNOWN_NETLIST) $(KNOWN_MACROS) $(CELL_MODELS)
+else ifeq ($(GATE_START),unit)
+SIM_BUILD = $(UNIT_DIR)/sim$(if $(filter 1,$(UNIT_DUMP)),_dump)
+VERILOG_SOURCES = $(shell $(PYTHON) $(GATE_DIR)/rtl_files.py $(ROOT_DIR)/rtl/hw_orc.f --skip $(UNIT_LIST)) \
+  $(UNIT_DIR)/netlist.v $(MACRO_MODELS) $(CELL_MODELS)
+VERILOG_INCLUDE_DIRS = $(ROOT_DIR)/rtl/include
+ifeq ($(UNIT_DUMP),1)
+VERILOG_SOURCES += $(UNIT_DIR)/dump.v
+COMPILE_ARGS += -s gate_dump
+endif
 else
 SIM_BUILD = $(SIM_DIR)
 VERILOG_SOURCES = $(NETLIST) $(MACRO_MODELS) $(CELL_MODELS)
@@ -50,21 +71,23 @@ SUB = $(MAKE) --no-print-directory -f $(GATE_DIR)/Makefile GATE_SIM=1 BUILD_DIR=
   GATE_NETLIST=$(GATE_NETLIST) FLOW_HOME=$(FLOW_HOME)
 MEASURE = /usr/bin/time -f '%e s, peak %M KB'
 
-.PHONY: all inputs cells netlist build known-netlist known-build clean
+.PHONY: all models inputs cells netlist build known-netlist known-build unit unit-netlist unit-build clean
 
 all: inputs cells build known-build
 	@rm -f $(addprefix $(BUILD_DIR)/results/,$(addsuffix .xml,$(TESTS)))
 	@$(MAKE) --no-print-directory -k $(addprefix run-,$(TESTS)) || true
 	@$(PYTHON) $(ROOT_DIR)/dv/tb/summary.py $(BUILD_DIR)/results $(addprefix gate.,$(TESTS))
 
-inputs:
+inputs: models
 	@test -f $(GATE_NETLIST) || { echo "no netlist at $(GATE_NETLIST) (make synth writes it)"; exit 1; }
+
+models:
 	@for file in $(CELL_MODELS); do test -f $$file || { echo "no cell models at $$file"; exit 1; }; done
 	@test -n "$(filter %SEQ_RVT_TT_220101.v,$(CELL_MODELS))" || { echo "no sequential cell models in $(CELL_DIR)"; exit 1; }
 
 # the inlined cells against their models, on every input of 0, 1 and x, then the
 # known-start flops on 0 and 1
-cells: inputs
+cells: models
 	@mkdir -p $(BUILD_DIR)/cells
 	@$(PYTHON) $(GATE_DIR)/inline_cells.py --check --models $(CELL_MODELS) --out $(BUILD_DIR)/cells/check.v
 	@iverilog -gno-specify -s tb_cells -o $(BUILD_DIR)/cells/check.vvp $(BUILD_DIR)/cells/check.v $(CELL_MODELS) \
@@ -106,6 +129,49 @@ known-build: $(KNOWN_NETLIST)
 	@mkdir -p $(KNOWN_DIR)/sim
 	@$(MEASURE) $(SUB) GATE_START=known sim-build > $(KNOWN_DIR)/compile.log 2>&1; status=$$?; \
 	  grep -v 'sorry: ifnone with an edge-sensitive path' $(KNOWN_DIR)/compile.log; exit $$status
+
+unit: cells unit-build
+	@rm -f $(addprefix $(BUILD_DIR)/results/unit_$(UNIT).,$(addsuffix .xml,$(UNIT_TESTS)))
+	@$(MAKE) --no-print-directory -k $(addprefix unit-run-,$(UNIT_TESTS)) || true
+	@$(PYTHON) $(ROOT_DIR)/dv/tb/summary.py $(BUILD_DIR)/results $(addprefix unit_$(UNIT).,$(UNIT_TESTS))
+
+unit-netlist: $(UNIT_DIR)/netlist.v
+
+$(UNIT_DIR)/netlist.v: $(UNIT_NETLIST) $(GATE_DIR)/inline_cells.py | models
+	@test -n "$(UNIT_LIST)" -a -n "$(UNIT_RTL)" || { echo "no file list or RTL for $(UNIT) in rtl/*/"; exit 1; }
+	@mkdir -p $(UNIT_DIR)
+	@echo "inlining the cells of $(UNIT_NETLIST)"
+	@$(PYTHON) $(GATE_DIR)/inline_cells.py --models $(CELL_MODELS) --netlist $(UNIT_NETLIST) --top $(UNIT) \
+	  --rtl $(UNIT_RTL) --out $@.part
+	@mv $@.part $@
+
+$(UNIT_NETLIST):
+	@echo "no netlist at $@ (make -C syn unit TOP=$(UNIT) writes it)"; exit 1
+
+# the dump goes to dump.vcd in the folder of each test run
+$(UNIT_DIR)/dump.v:
+	@mkdir -p $(UNIT_DIR)
+	@printf 'module gate_dump;\n  initial begin\n    $$dumpfile("dump.vcd");\n    $$dumpvars(0, %s);\n  end\nendmodule\n' \
+	  $(UNIT_INSTANCE) > $@
+
+unit-build: $(UNIT_DIR)/netlist.v $(UNIT_DIR)/dump.v
+	@echo "compiling $(UNIT) from its netlist with the RTL of the rest"
+	@$(MEASURE) $(SUB) GATE_START=unit UNIT=$(UNIT) UNIT_NETLIST=$(UNIT_NETLIST) UNIT_DUMP=$(UNIT_DUMP) sim-build \
+	  > $(UNIT_DIR)/compile.log 2>&1; status=$$?; \
+	  grep -v 'sorry: ifnone with an edge-sensitive path' $(UNIT_DIR)/compile.log; exit $$status
+
+unit-run-%:
+	@name=$*; module=$${name%%.*}; result=$(BUILD_DIR)/results/unit_$(UNIT).$$name; \
+	mkdir -p $(BUILD_DIR)/results $(UNIT_DIR)/run/$$name; \
+	rm -f $$result.xml; \
+	cd $(UNIT_DIR)/run/$$name && \
+	$(MEASURE) -o $$result.time $(SUB) GATE_START=unit UNIT=$(UNIT) UNIT_NETLIST=$(UNIT_NETLIST) UNIT_DUMP=$(UNIT_DUMP) \
+	  COCOTB_TEST_MODULES=$$module COCOTB_TEST_FILTER='^'"$$name"'$$$$' COCOTB_RESULTS_FILE=$$result.xml \
+	  COCOTB_RANDOM_SEED=1 $$result.xml > $$result.log 2>&1; \
+	status=$$?; \
+	if [ $$status -eq 0 ]; then echo "PASS $(UNIT) netlist $$name ($$(cat $$result.time))"; \
+	else echo "FAIL $(UNIT) netlist $$name (log $$result.log)"; fi; \
+	exit $$status
 
 # one simulation per test, on the known-start netlist for the tests named so
 run-%:

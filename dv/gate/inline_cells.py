@@ -244,12 +244,31 @@ def inline(cell, instance, pins, indent, state):
     return lines
 
 
-def rewrite(source, target, cells, seed=None, macros=(), primitives=None):
+def rtl_parameters(path, module):
+    # the parameters of an RTL module with their default values
+    text = strip_comments(Path(path).read_text())
+    match = re.search(r"\bmodule\s+" + re.escape(module) + r"\s*#\s*\((.*?)\)\s*\(", text, re.S)
+    if match is None:
+        raise SystemExit(f"no parameters of module {module} in {path}")
+    found = re.findall(r"\bparameter\s+(\w+)\s*=\s*([^,]+)", match.group(1))
+    return [f"  parameter {name} = {value.strip()};" for name, value in found]
+
+
+def rewrite(source, target, cells, seed=None, macros=(), primitives=None, top=None, parameters=()):
     counts = {}
     state = {"dummy": 0, "notifier": False, "primitives": set(), "held": set(),
              "random": None if seed is None else random.Random(seed)}
     pending = None
+    header = False
     for line in source:
+        if top is not None and re.match(r"module\s+\\?" + re.escape(top) + r"\s*\(", line):
+            header = True
+        if header and line.rstrip().endswith(");"):
+            # the netlist has no parameters, and the RTL around it still sets them
+            target.write(line)
+            target.write("".join(item + "\n" for item in parameters))
+            header = False
+            continue
         if pending is not None:
             pending[3].append(line)
             if line.strip() == ");":
@@ -414,6 +433,8 @@ def main():
     parser.add_argument("--seed", type=int, help="start every flop and macro word at a 0 or 1 drawn from this seed")
     parser.add_argument("--macros", nargs="*", default=[], help="macro models to copy with a known start")
     parser.add_argument("--macro-out", help="folder for the copied macro models")
+    parser.add_argument("--top", help="module of the netlist that takes the parameters of its RTL")
+    parser.add_argument("--rtl", help="RTL file of that module, for its parameters and their defaults")
     args = parser.parse_args()
 
     cells = read_cells(args.models)
@@ -438,8 +459,14 @@ def main():
         for path in args.macros:
             name = Path(path).stem
             macros[name] = known_macro(Path(path).read_text(), name)
+    parameters = []
+    if args.top or args.rtl:
+        if not (args.top and args.rtl):
+            raise SystemExit("--top and --rtl go together")
+        parameters = rtl_parameters(args.rtl, args.top)
     with open(args.netlist) as source, open(args.out, "w") as target:
-        counts, dummy = rewrite(source, target, cells, args.seed, macros, read_primitives(args.models))
+        counts, dummy = rewrite(source, target, cells, args.seed, macros, read_primitives(args.models), args.top,
+                                parameters)
     for name, text in macros.items():
         Path(args.macro_out, f"{name}.v").write_text(text)
     inlined = {name: count for name, count in counts.items() if name not in macros}

@@ -337,8 +337,15 @@ known-start tests were added.
   with those widths forced the packer output is known. With a job in every slot the x
   still appears, so something other than those widths carries x there too. The same two jobs pass on
   the netlist when every register starts at 0 or 1 (`test_gate_jobs_known_start`, one
-  seed), which points to x-pessimism of the synthesized logic. The gate path has not been
-  traced, and the packer's netlist has not been checked for equivalence with its RTL.
+  seed), which points to x-pessimism of the synthesized logic. That netlist's gate path has
+  not been traced.
+- With hw_flt from its own netlist of the release RTL and the rest of hw_orc in RTL
+  (`make -C dv/gate unit`, `unit_hw_flt.test_gate.test_gate_jobs` and
+  `unit_hw_flt.test_gate.test_gate_four_jobs`), both jobs tests fail from an all-x start
+  with the row count of the first completion record x. The packer's row count register
+  takes x from the unreset, not yet written count of the compactor's output slice while no
+  token is offered. Its data input is 0 for every value of those bits, so this is
+  x-pessimism of the netlist, traced to one OA21x2 cell in `dv/gate/README.rst`.
 - The gate-level checks replace every ASAP7 cell by the logic of its own model before
   compiling, because neither Icarus nor Verilator compiled the 1.39 million cell instances
   within 8 GB. `make -C dv/gate cells` checks each replacement against its model on every
