@@ -22,12 +22,16 @@ KNOWN_NETLIST = $(KNOWN_DIR)/netlist.v
 KNOWN_MACROS = $(addprefix $(KNOWN_DIR)/macros/,$(notdir $(MACRO_MODELS)))
 
 # one unit from its own netlist (make -C syn unit TOP=<unit>) inside the RTL of the rest of hw_orc,
-# from an all-x start; UNIT_DUMP=1 also dumps the unit's nets for x_cone.py
+# from an all-x start; UNIT_DUMP=1 also dumps the unit's nets for x_cone.py, and UNIT_KNOWN starts
+# the unit's flops whose module/instance matches it at 0 or 1 from UNIT_SEED
 UNIT ?= hw_flt
 UNIT_NETLIST ?= $(ROOT_DIR)/build/synth/$(UNIT)/results/asap7/$(UNIT)/base/1_2_yosys.v
 UNIT_DUMP ?= 0
+UNIT_KNOWN ?=
+UNIT_SEED ?= 1
 override UNIT_NETLIST := $(abspath $(UNIT_NETLIST))
-UNIT_DIR = $(BUILD_DIR)/unit/$(UNIT)
+UNIT_NAME = $(UNIT)$(if $(UNIT_KNOWN),_known$(UNIT_SEED))
+UNIT_DIR = $(BUILD_DIR)/unit/$(UNIT_NAME)
 UNIT_LIST = $(wildcard $(ROOT_DIR)/rtl/*/$(UNIT).f)
 UNIT_RTL = $(wildcard $(ROOT_DIR)/rtl/*/$(UNIT).v)
 UNIT_INSTANCE = hw_orc.$(patsubst hw_%,u_%,$(UNIT))
@@ -71,7 +75,7 @@ SUB = $(MAKE) --no-print-directory -f $(GATE_DIR)/Makefile GATE_SIM=1 BUILD_DIR=
   GATE_NETLIST=$(GATE_NETLIST) FLOW_HOME=$(FLOW_HOME)
 MEASURE = /usr/bin/time -f '%e s, peak %M KB'
 
-.PHONY: all models inputs cells netlist build known-netlist known-build unit unit-netlist unit-build clean
+.PHONY: all models inputs cells netlist build known-netlist known-build unit unit-netlist unit-build FORCE clean
 
 all: inputs cells build known-build
 	@rm -f $(addprefix $(BUILD_DIR)/results/,$(addsuffix .xml,$(TESTS)))
@@ -131,19 +135,26 @@ known-build: $(KNOWN_NETLIST)
 	  grep -v 'sorry: ifnone with an edge-sensitive path' $(KNOWN_DIR)/compile.log; exit $$status
 
 unit: cells unit-build
-	@rm -f $(addprefix $(BUILD_DIR)/results/unit_$(UNIT).,$(addsuffix .xml,$(UNIT_TESTS)))
+	@rm -f $(addprefix $(BUILD_DIR)/results/unit_$(UNIT_NAME).,$(addsuffix .xml,$(UNIT_TESTS)))
 	@$(MAKE) --no-print-directory -k $(addprefix unit-run-,$(UNIT_TESTS)) || true
-	@$(PYTHON) $(ROOT_DIR)/dv/tb/summary.py $(BUILD_DIR)/results $(addprefix unit_$(UNIT).,$(UNIT_TESTS))
+	@$(PYTHON) $(ROOT_DIR)/dv/tb/summary.py $(BUILD_DIR)/results $(addprefix unit_$(UNIT_NAME).,$(UNIT_TESTS))
 
 unit-netlist: $(UNIT_DIR)/netlist.v
 
-$(UNIT_DIR)/netlist.v: $(UNIT_NETLIST) $(GATE_DIR)/inline_cells.py | models
+$(UNIT_DIR)/netlist.v: $(UNIT_NETLIST) $(GATE_DIR)/inline_cells.py $(UNIT_DIR)/start.txt | models
 	@test -n "$(UNIT_LIST)" -a -n "$(UNIT_RTL)" || { echo "no file list or RTL for $(UNIT) in rtl/*/"; exit 1; }
 	@mkdir -p $(UNIT_DIR)
 	@echo "inlining the cells of $(UNIT_NETLIST)"
 	@$(PYTHON) $(GATE_DIR)/inline_cells.py --models $(CELL_MODELS) --netlist $(UNIT_NETLIST) --top $(UNIT) \
-	  --rtl $(UNIT_RTL) --out $@.part
+	  --rtl $(UNIT_RTL) $(if $(UNIT_KNOWN),--seed $(UNIT_SEED) --known '$(UNIT_KNOWN)') --out $@.part
 	@mv $@.part $@
+
+# rewritten only when the pattern or the seed changes, so that the netlist follows them
+$(UNIT_DIR)/start.txt: FORCE
+	@mkdir -p $(UNIT_DIR)
+	@echo '$(UNIT_KNOWN) $(UNIT_SEED)' | cmp -s - $@ || echo '$(UNIT_KNOWN) $(UNIT_SEED)' > $@
+
+FORCE:
 
 $(UNIT_NETLIST):
 	@echo "no netlist at $@ (make -C syn unit TOP=$(UNIT) writes it)"; exit 1
@@ -156,21 +167,23 @@ $(UNIT_DIR)/dump.v:
 
 unit-build: $(UNIT_DIR)/netlist.v $(UNIT_DIR)/dump.v
 	@echo "compiling $(UNIT) from its netlist with the RTL of the rest"
-	@$(MEASURE) $(SUB) GATE_START=unit UNIT=$(UNIT) UNIT_NETLIST=$(UNIT_NETLIST) UNIT_DUMP=$(UNIT_DUMP) sim-build \
+	@$(MEASURE) $(SUB) GATE_START=unit UNIT=$(UNIT) UNIT_NETLIST=$(UNIT_NETLIST) UNIT_DUMP=$(UNIT_DUMP) \
+	  UNIT_KNOWN='$(UNIT_KNOWN)' UNIT_SEED=$(UNIT_SEED) sim-build \
 	  > $(UNIT_DIR)/compile.log 2>&1; status=$$?; \
 	  grep -v 'sorry: ifnone with an edge-sensitive path' $(UNIT_DIR)/compile.log; exit $$status
 
 unit-run-%:
-	@name=$*; module=$${name%%.*}; result=$(BUILD_DIR)/results/unit_$(UNIT).$$name; \
+	@name=$*; module=$${name%%.*}; result=$(BUILD_DIR)/results/unit_$(UNIT_NAME).$$name; \
 	mkdir -p $(BUILD_DIR)/results $(UNIT_DIR)/run/$$name; \
 	rm -f $$result.xml; \
 	cd $(UNIT_DIR)/run/$$name && \
 	$(MEASURE) -o $$result.time $(SUB) GATE_START=unit UNIT=$(UNIT) UNIT_NETLIST=$(UNIT_NETLIST) UNIT_DUMP=$(UNIT_DUMP) \
+	  UNIT_KNOWN='$(UNIT_KNOWN)' UNIT_SEED=$(UNIT_SEED) \
 	  COCOTB_TEST_MODULES=$$module COCOTB_TEST_FILTER='^'"$$name"'$$$$' COCOTB_RESULTS_FILE=$$result.xml \
 	  COCOTB_RANDOM_SEED=1 $$result.xml > $$result.log 2>&1; \
 	status=$$?; \
-	if [ $$status -eq 0 ]; then echo "PASS $(UNIT) netlist $$name ($$(cat $$result.time))"; \
-	else echo "FAIL $(UNIT) netlist $$name (log $$result.log)"; fi; \
+	if [ $$status -eq 0 ]; then echo "PASS $(UNIT_NAME) netlist $$name ($$(cat $$result.time))"; \
+	else echo "FAIL $(UNIT_NAME) netlist $$name (log $$result.log)"; fi; \
 	exit $$status
 
 # one simulation per test, on the known-start netlist for the tests named so

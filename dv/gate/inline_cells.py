@@ -237,8 +237,10 @@ def inline(cell, instance, pins, indent, state):
     used = {item for _, items in gates for item in items}
     lines += [f"{indent}wire {terminals[wire]};" for wire in cell.wires if wire in used and wire in outputs]
     for kind, items in gates:
-        if state["random"] is not None and items[0] in cell.held:
+        if state["random"] is not None and items[0] in cell.held and (
+                state["known"] is None or state["known"].search(f"{state['module']}/{instance}")):
             state["held"].add(kind)
+            state["started"].add(f"{state['module']}/{instance}")
             kind = known_name(kind, state["random"].getrandbits(1))
         lines.append(f"{indent}{kind} ({', '.join(terminals.get(item, item) for item in items)});")
     return lines
@@ -254,10 +256,11 @@ def rtl_parameters(path, module):
     return [f"  parameter {name} = {value.strip()};" for name, value in found]
 
 
-def rewrite(source, target, cells, seed=None, macros=(), primitives=None, top=None, parameters=()):
+def rewrite(source, target, cells, seed=None, macros=(), primitives=None, top=None, parameters=(), known=None):
     counts = {}
-    state = {"dummy": 0, "notifier": False, "primitives": set(), "held": set(),
-             "random": None if seed is None else random.Random(seed)}
+    state = {"dummy": 0, "notifier": False, "primitives": set(), "held": set(), "started": set(), "module": "",
+             "random": None if seed is None else random.Random(seed),
+             "known": None if known is None else re.compile(known)}
     pending = None
     header = False
     for line in source:
@@ -282,6 +285,7 @@ def rewrite(source, target, cells, seed=None, macros=(), primitives=None, top=No
         stripped = line.strip()
         if stripped.startswith("module "):
             state["notifier"] = False
+            state["module"] = stripped.split()[1].split("(")[0].lstrip("\\")
         if stripped.startswith("(*") and stripped.endswith("*)"):
             continue
         match = INSTANCE_RE.match(line.rstrip("\n"))
@@ -303,7 +307,7 @@ def rewrite(source, target, cells, seed=None, macros=(), primitives=None, top=No
     for name in sorted(state["held"]):
         for bit in (0, 1):
             target.write("\n" + known_primitive(primitives[name], bit))
-    return counts, state["dummy"]
+    return counts, state["dummy"], len(state["started"])
 
 
 class Lines(list):
@@ -433,6 +437,7 @@ def main():
     parser.add_argument("--seed", type=int, help="start every flop and macro word at a 0 or 1 drawn from this seed")
     parser.add_argument("--macros", nargs="*", default=[], help="macro models to copy with a known start")
     parser.add_argument("--macro-out", help="folder for the copied macro models")
+    parser.add_argument("--known", help="with --seed, start only the flops whose module/instance matches this pattern")
     parser.add_argument("--top", help="module of the netlist that takes the parameters of its RTL")
     parser.add_argument("--rtl", help="RTL file of that module, for its parameters and their defaults")
     args = parser.parse_args()
@@ -452,7 +457,9 @@ def main():
     if not args.netlist or not Path(args.netlist).is_file():
         raise SystemExit(f"no netlist at {args.netlist}")
     macros = {}
-    if args.seed is not None:
+    if args.known is not None and args.seed is None:
+        raise SystemExit("--known needs --seed")
+    if args.seed is not None and args.known is None:
         if not args.macros or not args.macro_out:
             raise SystemExit("a known start needs the macro models and a folder for their copies")
         Path(args.macro_out).mkdir(parents=True, exist_ok=True)
@@ -465,16 +472,20 @@ def main():
             raise SystemExit("--top and --rtl go together")
         parameters = rtl_parameters(args.rtl, args.top)
     with open(args.netlist) as source, open(args.out, "w") as target:
-        counts, dummy = rewrite(source, target, cells, args.seed, macros, read_primitives(args.models), args.top,
-                                parameters)
+        counts, dummy, started = rewrite(source, target, cells, args.seed, macros, read_primitives(args.models),
+                                         args.top, parameters, args.known)
     for name, text in macros.items():
         Path(args.macro_out, f"{name}.v").write_text(text)
     inlined = {name: count for name, count in counts.items() if name not in macros}
     print(f"{sum(inlined.values())} instances of {len(inlined)} cells inlined, "
           f"{dummy} unconnected outputs")
-    if args.seed is not None:
-        started = sum(count for name, count in counts.items() if name in macros)
-        print(f"flops and {started} macros start from seed {args.seed}")
+    if args.known is not None:
+        if not started:
+            raise SystemExit(f"no flop matches {args.known}")
+        print(f"{started} flops matching {args.known} start from seed {args.seed}")
+    elif args.seed is not None:
+        macros_started = sum(count for name, count in counts.items() if name in macros)
+        print(f"flops and {macros_started} macros start from seed {args.seed}")
     return 0
 
 

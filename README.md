@@ -302,6 +302,13 @@ build takes about two minutes and 5.4 GB. From the times of its steps a whole `m
 runs for about 40 minutes. It has not been run as a whole since the four-job and
 known-start tests were added.
 
+`make -C dv/gate unit UNIT=<module>` runs the two jobs tests with one unit from the netlist
+of `make -C syn unit` and the rest of hw_orc in RTL, which compiles in under a minute. It
+can start chosen flops at 0 or 1 and dump the unit's nets, and `dv/gate/x_cone.py` decides
+from such a dump whether an x is pessimism of the cell logic. For hw_flt both tests fail
+from an all-x start (see known issues) and pass when only the ten count flops named in
+`dv/gate/README.rst` start at 0 or 1.
+
 ## Known issues
 
 - Only five of the 18 partitions listed in `syn/Makefile` were laid out (see Layout), so
