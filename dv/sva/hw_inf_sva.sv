@@ -120,7 +120,7 @@ module hw_inf_engine_sva (
     input logic en_abort,
     input logic cmd_in_valid,
     input logic cmd_in_ready_unused,
-    input logic [3:0] cmd_count,
+    input logic [4:0] cmd_count,
     input logic cmd_out_valid,
     input logic cmd_out_ready,
     input logic ln_room,
@@ -137,7 +137,7 @@ module hw_inf_engine_sva (
   a_cmd_pop :
   assert property (@(posedge clk) disable iff (!rst_n) cmd_out_ready |-> cmd_out_valid);
   a_cmd_count :
-  assert property (@(posedge clk) disable iff (!rst_n) cmd_count <= 4'd8);
+  assert property (@(posedge clk) disable iff (!rst_n) cmd_count <= 5'd10);
 
   // bytes reach the line assembler only when it has room
   a_line_room :

@@ -29,7 +29,7 @@ module hw_inf_decode (
   localparam VALID_W = 7;
   localparam ENTRY_W = 20;
   localparam CMD_W = 59;
-  localparam CMD_COUNT_W = 3;
+  localparam CMD_COUNT_W = 4;
 
   localparam [2:0] KIND_LEN = 3'd1;
   localparam [2:0] KIND_EOB = 3'd2;
@@ -63,7 +63,9 @@ module hw_inf_decode (
 
   localparam [VALID_W-1:0] GO_BITS = 7'd32;
   localparam [VALID_W-1:0] REFILL_BELOW = 7'd65;
-  localparam [CMD_COUNT_W:0] ROOM_COUNT = 4'd4;
+  // the room flag samples the fifo count one cycle before a symbol is taken, and the
+  // symbol's command is pushed three cycles after, so five more commands can still arrive
+  localparam [CMD_COUNT_W:0] ROOM_COUNT = 5'd5;
 
   input wire clk;
   input wire rst_n;
@@ -609,10 +611,28 @@ module hw_inf_decode (
     end
   end
 
-  // commands and errors
-  assign cmd_valid = dc_running && !dc_err && !dc_abort && (sy_push || fsm_push);
-  assign cmd_data  = sy_push ? sy_cmd : fsm_cmd;
+  // command register
+  reg cmd_valid_q;
+  reg [CMD_W-1:0] cmd_data_q;
 
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cmd_valid_q <= 1'b0;
+    end else begin
+      cmd_valid_q <= dc_running && !dc_hold && (sy_push || fsm_push);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (sy_push || fsm_push) begin
+      cmd_data_q <= sy_push ? sy_cmd : fsm_cmd;
+    end
+  end
+
+  assign cmd_valid = cmd_valid_q;
+  assign cmd_data  = cmd_data_q;
+
+  // error report
   reg dc_err_valid_q;
   reg [ERR_CODE_W-1:0] dc_err_code_q;
   reg [LEN_W-1:0] dc_err_byte_q;

@@ -35,8 +35,8 @@ module hw_inf_engine (
   /* verilator lint_on UNUSEDPARAM */
 
   localparam CMD_W = 59;
-  localparam CMD_DEPTH = 8;
-  localparam CMD_DEPTH_W = 3;
+  localparam CMD_DEPTH = 10;
+  localparam CMD_DEPTH_W = 4;
   localparam [HW_SOFF_W-1:0] HEADER_BYTES = 3;
 
   localparam [1:0] E_IDLE = 2'd0;
@@ -211,7 +211,8 @@ module hw_inf_engine (
       .dc_err_byte  (dc_err_byte)
   );
 
-  // the decoder pushes only with room for its pipeline, so in_ready is always high here
+  // the decoder pushes only with room for its pipeline, so in_ready is always high here. A
+  // command still in the decoder's output register at an abort is dropped by the flush.
   hw_fifo #(
       .WIDTH  (CMD_W),
       .DEPTH  (CMD_DEPTH),
