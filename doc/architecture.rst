@@ -151,7 +151,10 @@ its output as 128-byte lines to its staging producer port (1 + engine). A litera
 symbol is decoded per cycle through a table built per dynamic block, with a second lookup
 for codes longer than the table index. Each entry holds the total bits the symbol
 consumes, and the table RAM's address register is the only register in the bit-pointer
-loop. Matches copy up to 8 bytes per cycle from a 32 KiB one-port history of 16-byte lines.
+loop. The decoder's copy commands leave from a register into a ten-entry command FIFO. A
+symbol is taken only if the FIFO held at most five commands in the cycle before, because
+up to five commands, the symbol's own included, can still arrive after that count. Matches
+copy up to 8 bytes per cycle from a 32 KiB one-port history of 16-byte lines.
 Errors are reported on ``inf_err_*`` with the stream offset of the fault, and a killed
 chunk is closed with an empty ``pl_last`` line. Each engine's lines leave through a
 two-entry register slice, so ``pl_valid`` and the line come from flops.
