@@ -102,7 +102,7 @@ RTL.
 | predicate, every row selected, 32 / 64-bit | reported | 0.956 / 0.984 | `make rate` |
 | short repeats, 8, 16, 32-bit output | >= 1 run/cycle | 1.000 | `make rate` |
 | short repeats, 64-bit output | >= 1 run/cycle | 0.955, missed: bound by the 512-bit write port | `make rate` |
-| inflate at the top level, four zlib jobs, 36 chunks of up to 16 KiB, while all eight engines are busy | >= 6 bytes/cycle | 9.41 (ratio 1.67) | `make rate` |
+| inflate at the top level, four zlib jobs, 36 chunks of up to 16 KiB, while all eight engines are busy | >= 6 bytes/cycle | 9.42 (ratio 1.67) | `make rate` |
 | inflate unit alone, eight engines, 16 KiB chunks | >= 6 bytes/cycle | 8.85 (ratio 1.7) | `make -C dv/unit/inf rate` |
 | failed job's record after detection | <= 4,000 cycles | 182 | `make rate` |
 | abort-all to idle | <= 4,000 cycles | 591 | `make rate` |
@@ -316,18 +316,12 @@ known-start tests were added.
   settings: port budgets taken from the ideal clock edge, timing-driven global placement,
   and 20% utilization given on the command line. It was not laid out again with the
   settings of the table's other rows.
-- hw_inf_decode's `cmd_valid` output is the tightest known partition boundary: 1,884 ps of
-  logic from the bit window (`win_q`) through the code-length lookup and the error
-  checks, +215.9 ps in a unit synthesis against the 900 ps output budget
-  (`make -C syn unit TOP=hw_inf_decode`, then `make -C syn ports TOP=hw_inf_decode`). The
-  `!dc_err` term of `cmd_valid` looks redundant and could be dropped, but that has not been
-  done or verified.
 - `make synth` and the netlist of the gate-level checks predate this release's last RTL
   changes: the register slice's ready from its own flop, the read streamer's output
   register and the other registered hw_job outputs, hw_inf's registered idle and busy flags
-  and staging-line slice, and the division of hw_dec and hw_chk into the modules laid out
-  here. Neither was repeated on the release RTL, because one full synthesis takes about two
-  hours and the layouts used the machine.
+  and staging-line slice, the inflate decoder's command register, and the division of
+  hw_dec and hw_chk into the modules laid out here. Neither was repeated on the release
+  RTL, because one full synthesis takes about two hours and the layouts used the machine.
 - The gate-level job tests from an all-x start fail (`make gate`,
   `gate.test_gate.test_gate_jobs` and `gate.test_gate.test_gate_four_jobs`). On the
   synthesized netlist the first output burst is written with every strobe set and nearly
