@@ -103,7 +103,7 @@ RTL.
 | short repeats, 8, 16, 32-bit output | >= 1 run/cycle | 1.000 | `make rate` |
 | short repeats, 64-bit output | >= 1 run/cycle | 0.955, missed: bound by the 512-bit write port | `make rate` |
 | inflate at the top level, four zlib jobs, 36 chunks of up to 16 KiB, while all eight engines are busy | >= 6 bytes/cycle | 9.42 (ratio 1.67) | `make rate` |
-| inflate unit alone, eight engines, 16 KiB chunks | >= 6 bytes/cycle | 8.85 (ratio 1.7) | `make -C dv/unit/inf rate` |
+| inflate unit alone, eight engines, 16 KiB chunks | >= 6 bytes/cycle | 8.86 (ratio 1.7) | `make -C dv/unit/inf rate` |
 | failed job's record after detection | <= 4,000 cycles | 182 | `make rate` |
 | abort-all to idle | <= 4,000 cycles | 591 | `make rate` |
 | full design at 3.0 ns, slow corner, logic paths | slack >= 0 | met, worst +719.9 ps (RTL before this release's last changes) | `make synth` |
