@@ -248,7 +248,33 @@ module hw_inf_symbol_sva (
 
 endmodule
 
+module hw_inf_decode_sva (
+    input logic clk,
+    input logic rst_n,
+    input logic dc_start,
+    input logic dc_abort,
+    input logic sy_push,
+    input logic fsm_push,
+    input logic sy_err,
+    input logic fsm_err,
+    input logic cmd_valid,
+    input logic dc_err_valid
+);
+
+  // a command and an error never share a cycle, and no command follows a start, an abort
+  // or an error
+  a_push_or_error :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !((sy_push || fsm_push) && (sy_err || fsm_err)));
+  a_cmd_after_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) dc_start || dc_abort |=> !cmd_valid);
+  a_cmd_with_error :
+  assert property (@(posedge clk) disable iff (!rst_n) dc_err_valid |-> !cmd_valid);
+
+endmodule
+
 bind hw_inf hw_inf_sva u_sva (.*);
+bind hw_inf_decode hw_inf_decode_sva u_sva (.*);
 bind hw_inf_engine hw_inf_engine_sva u_sva (.*);
 bind hw_inf_fetch hw_inf_fetch_sva u_sva (.*);
 bind hw_inf_copy hw_inf_copy_sva u_sva (.*);
