@@ -280,7 +280,11 @@ queue), `hdr_unpack` (unpacker), `dec_run` and `dec_merge` (running sum, patch m
 `job_rd_land`, `job_table` and `job_wr` (read streamer, job table, writers). Each layout took 20 to 47 minutes on the
 machine shared with this release's simulation runs, and the time ran out before them. In
 the full-design synthesis every path through them meets 3.0 ns at the slow corner, on data
-pins and without the port budget.
+pins and without the port budget. hw_inf_decode alone (`make -C syn unit
+TOP=hw_inf_decode`, then `make -C syn ports TOP=hw_inf_decode`) has 35,868 cells, a worst
+internal slack of +721.2 ps and a worst port slack of +1,079.4 ps against the 900 ps
+budget, on an input path into the bit window. Its command outputs come from flops, and
+`cmd_valid` has a slack of +2,010.9 ps.
 
 ## Gate level
 
