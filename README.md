@@ -102,8 +102,8 @@ RTL.
 | predicate, every row selected, 32 / 64-bit | reported | 0.956 / 0.984 | `make rate` |
 | short repeats, 8, 16, 32-bit output | >= 1 run/cycle | 1.000 | `make rate` |
 | short repeats, 64-bit output | >= 1 run/cycle | 0.955, missed: bound by the 512-bit write port | `make rate` |
-| inflate at the top level, four zlib jobs, 36 chunks of up to 16 KiB, while all eight engines are busy | >= 6 bytes/cycle | 9.41 (ratio 1.67) | `make rate` |
-| inflate unit alone, eight engines, 16 KiB chunks | >= 6 bytes/cycle | 8.85 (ratio 1.7) | `make -C dv/unit/inf rate` |
+| inflate at the top level, four zlib jobs, 36 chunks of up to 16 KiB, while all eight engines are busy | >= 6 bytes/cycle | 9.42 (ratio 1.67) | `make rate` |
+| inflate unit alone, eight engines, 16 KiB chunks | >= 6 bytes/cycle | 8.86 (ratio 1.7) | `make -C dv/unit/inf rate` |
 | failed job's record after detection | <= 4,000 cycles | 182 | `make rate` |
 | abort-all to idle | <= 4,000 cycles | 591 | `make rate` |
 | full design at 3.0 ns, slow corner, logic paths | slack >= 0 | met, worst +719.9 ps (RTL before this release's last changes) | `make synth` |
@@ -280,7 +280,11 @@ queue), `hdr_unpack` (unpacker), `dec_run` and `dec_merge` (running sum, patch m
 `job_rd_land`, `job_table` and `job_wr` (read streamer, job table, writers). Each layout took 20 to 47 minutes on the
 machine shared with this release's simulation runs, and the time ran out before them. In
 the full-design synthesis every path through them meets 3.0 ns at the slow corner, on data
-pins and without the port budget.
+pins and without the port budget. hw_inf_decode alone (`make -C syn unit
+TOP=hw_inf_decode`, then `make -C syn ports TOP=hw_inf_decode`) has 35,868 cells, a worst
+internal slack of +721.2 ps and a worst port slack of +1,079.4 ps against the 900 ps
+budget, on an input path into the bit window. Its command outputs come from flops, and
+`cmd_valid` has a slack of +2,010.9 ps.
 
 ## Gate level
 
@@ -323,18 +327,12 @@ from an all-x start (see known issues) and pass when only the ten count flops na
   settings: port budgets taken from the ideal clock edge, timing-driven global placement,
   and 20% utilization given on the command line. It was not laid out again with the
   settings of the table's other rows.
-- hw_inf_decode's `cmd_valid` output is the tightest known partition boundary: 1,884 ps of
-  logic from the bit window (`win_q`) through the code-length lookup and the error
-  checks, +215.9 ps in a unit synthesis against the 900 ps output budget
-  (`make -C syn unit TOP=hw_inf_decode`, then `make -C syn ports TOP=hw_inf_decode`). The
-  `!dc_err` term of `cmd_valid` looks redundant and could be dropped, but that has not been
-  done or verified.
 - `make synth` and the netlist of the gate-level checks predate this release's last RTL
   changes: the register slice's ready from its own flop, the read streamer's output
   register and the other registered hw_job outputs, hw_inf's registered idle and busy flags
-  and staging-line slice, and the division of hw_dec and hw_chk into the modules laid out
-  here. Neither was repeated on the release RTL, because one full synthesis takes about two
-  hours and the layouts used the machine.
+  and staging-line slice, the inflate decoder's command register, and the division of
+  hw_dec and hw_chk into the modules laid out here. Neither was repeated on the release
+  RTL, because one full synthesis takes about two hours and the layouts used the machine.
 - The gate-level job tests from an all-x start fail (`make gate`,
   `gate.test_gate.test_gate_jobs` and `gate.test_gate.test_gate_four_jobs`). On the
   synthesized netlist the first output burst is written with every strobe set and nearly
