@@ -98,7 +98,7 @@ gate:
 # task prints its mode and, where set, its depth
 FORMAL_RUNS = stg:dv/formal/stg/hw_stg.sby:prove,progress,cover \
   job_table:dv/formal/job/hw_job_table.sby:prove,cover \
-  job_rd:dv/formal/job/hw_job_rd.sby:own,land,cover \
+  job_rd:dv/formal/job/hw_job_rd.sby:own,land,deliver,cover \
   inf_copy:dv/formal/inf/hw_inf_copy.sby:prove,cover
 
 formal:

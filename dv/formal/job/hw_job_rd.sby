@@ -1,13 +1,16 @@
 [tasks]
 own
 land
+deliver
 cover
 
 [options]
 own: mode prove
 own: depth 3
-land: mode bmc
-land: depth 10
+land: mode prove
+land: depth 3
+deliver: mode prove
+deliver: depth 3
 cover: mode cover
 cover: depth 16
 multiclock off
@@ -15,7 +18,8 @@ timeout 900
 
 [engines]
 own: smtbmc bitwuzla
-land: smtbmc yices
+land: smtbmc bitwuzla
+deliver: smtbmc bitwuzla
 cover: smtbmc bitwuzla
 
 [script]
@@ -26,9 +30,17 @@ cutpoint hw_job_rd_formal/w:u_rd.u_land.rd_ram_rdata
 memory_map
 opt -fast
 opt_clean -purge
-# Slot ownership is proved by induction. The beat accounting needs lemmas on the per-client
-# slot lists and is checked to a bounded depth.
-own: chformal -assert -remove */a_take* */a_deliver* */a_release* */a_ar_client
+# The three proofs are staged, because one induction over every lemma did not finish in
+# minutes. Task own proves slot ownership with no assumption beyond the environment, land
+# proves arrival with the ownership lemmas assumed, and deliver proves delivery with both
+# assumed. Each assumption is proved in every reachable state by an earlier task.
+select -set ownership */*l_class_counts */*a_alloc_* */*a_ar_client */*a_ram_port */*l_address_clients */*l_read_id */*l_idle_client */*l_slot_fields */*l_request_beats
+select -set arrival */*l_slot_arrival */*l_arrival_* */*l_burst* */*a_take*
+select -set delivery */*l_slot_delivery */*l_delivery_* */*a_deliver* */*a_release*
+own: chformal -assert -remove @arrival @delivery
+land: chformal -assert2assume @ownership
+land: chformal -assert -remove @delivery
+deliver: chformal -assert2assume @ownership @arrival
 cover: chformal -assert -remove */*
 
 # paths are taken from the repository root, where make runs sby

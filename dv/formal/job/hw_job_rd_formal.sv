@@ -281,6 +281,266 @@ module hw_job_rd_formal (
   assert property (@(posedge clk) disable iff (!rst_n)
       !(u_rd.u_land.rd_wr_valid_q && u_rd.u_land.rd_s1_valid_q));
 
+  // Lemmas for the induction. They tie the per-client order lists, the read address slice,
+  // the memory model and the input register to the landing slots, so that every position of a
+  // list, every burst and every beat in flight is accounted to exactly one slot.
+  localparam LIST_DEPTH = 16;
+  localparam POS_W = 4;
+  localparam AR_W = HW_ID_W + HW_ALIGN_ADDR_W + 4;
+  localparam REQ_W = HW_ALIGN_ADDR_W + HW_RD_BEATS_W + HW_SLOT_W;
+
+  // read address slice entries
+  logic ar_out_valid;
+  logic ar_spare_valid;
+  logic [AR_W-1:0] ar_out_entry;
+  logic [AR_W-1:0] ar_spare_entry;
+  logic [HW_ID_W-1:0] ar_out_client;
+  logic [HW_ID_W-1:0] ar_spare_client;
+
+  assign ar_out_valid = u_rd.u_req.u_ar_slice.out_valid_q;
+  assign ar_spare_valid = !u_rd.u_req.u_ar_slice.spare_empty_q;
+  assign ar_out_entry = u_rd.u_req.u_ar_slice.out_data_q;
+  assign ar_spare_entry = u_rd.u_req.u_ar_slice.spare_data_q;
+  assign ar_out_client = ar_out_entry[AR_W-1-:HW_ID_W];
+  assign ar_spare_client = ar_spare_entry[AR_W-1-:HW_ID_W];
+
+  l_address_clients :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (!ar_out_valid || (ar_out_client < CLIENTS_USED)) &&
+      (!ar_spare_valid || (ar_spare_client < CLIENTS_USED)));
+
+  l_read_id :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !u_rd.u_land.rd_r_valid_q || (u_rd.u_land.rd_r_id_q < CLIENTS_USED));
+
+  // clients that never request keep their slices and lists empty
+  generate
+    for (genvar c = CLIENTS_USED; c < HW_CLIENTS; c++) begin : g_idle
+      l_idle_client :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          !u_rd.u_req.g_slice[c].u_slice.u_skid.out_valid_q &&
+          u_rd.u_req.g_slice[c].u_slice.u_skid.spare_empty_q &&
+          (u_rd.u_land.g_order[c].u_arr_fifo.count_q == '0) &&
+          (u_rd.u_land.g_order[c].u_del_fifo.count_q == '0));
+    end
+  endgenerate
+
+  // fields and beat counts of every taken slot
+  logic slot_fields_ok;
+  logic slot_arrival_ok;
+  logic slot_delivery_ok;
+
+  always_comb begin
+    slot_fields_ok = 1'b1;
+    slot_arrival_ok = 1'b1;
+    slot_delivery_ok = 1'b1;
+    for (int i = 0; i < LAND_SLOTS; i++) begin
+      automatic logic [BEATS_W-1:0] beats = u_rd.u_land.rd_lnd_beats_q[i];
+      automatic logic [BEATS_W-1:0] arrived = arrived_q[i];
+      automatic logic [BEATS_W-1:0] landed = u_rd.u_land.rd_lnd_arrived_q[i];
+      automatic logic complete = (arrived == beats);
+      if (lnd_alloc[i]) begin
+        slot_fields_ok &= (u_rd.u_land.rd_lnd_client_q[i] < CLIENTS_USED) && (beats != '0) &&
+            (beats <= BEATS_W'(HW_RD_MAX_BEATS));
+        slot_arrival_ok &= (arrived <= beats) && (u_rd.u_land.rd_lnd_done_q[i] == complete) &&
+            (landed == (complete ? arrived : {arrived[BEATS_W-1:1], 1'b0}));
+        slot_delivery_ok &= (delivered_q[i] <= landed) &&
+            (!u_rd.u_land.rd_lnd_deq_q[i] || u_rd.u_land.rd_lnd_dead_q[i] || (delivered_q[i] == beats));
+      end
+    end
+  end
+
+  l_slot_fields :
+  assert property (@(posedge clk) disable iff (!rst_n) slot_fields_ok);
+  l_slot_arrival :
+  assert property (@(posedge clk) disable iff (!rst_n) slot_arrival_ok);
+  l_slot_delivery :
+  assert property (@(posedge clk) disable iff (!rst_n) slot_delivery_ok);
+
+  generate
+    for (genvar k = 0; k < CLIENTS_USED; k++) begin : g_list
+      localparam logic [HW_CLIENT_W-1:0] CLIENT = k;
+
+      logic [POS_W-1:0] arr_rd;
+      logic [POS_W-1:0] arr_wr;
+      logic [POS_W:0] arr_count;
+      logic [POS_W-1:0] del_rd;
+      logic [POS_W-1:0] del_wr;
+      logic [POS_W:0] del_count;
+      logic [LAND_W-1:0] arr_word[LIST_DEPTH];
+      logic [LAND_W-1:0] del_word[LIST_DEPTH];
+      logic [REQ_W-1:0] req_out_entry;
+      logic [REQ_W-1:0] req_spare_entry;
+
+      assign arr_rd = u_rd.u_land.g_order[k].u_arr_fifo.rd_ptr_q;
+      assign arr_wr = u_rd.u_land.g_order[k].u_arr_fifo.wr_ptr_q;
+      assign arr_count = u_rd.u_land.g_order[k].u_arr_fifo.count_q;
+      assign del_rd = u_rd.u_land.g_order[k].u_del_fifo.rd_ptr_q;
+      assign del_wr = u_rd.u_land.g_order[k].u_del_fifo.wr_ptr_q;
+      assign del_count = u_rd.u_land.g_order[k].u_del_fifo.count_q;
+      assign req_out_entry = u_rd.u_req.g_slice[k].u_slice.u_skid.out_data_q;
+      assign req_spare_entry = u_rd.u_req.g_slice[k].u_slice.u_skid.spare_data_q;
+
+      for (genvar p = 0; p < LIST_DEPTH; p++) begin : g_word
+        assign arr_word[p] = u_rd.u_land.g_order[k].u_arr_fifo.fifo_mem[p];
+        assign del_word[p] = u_rd.u_land.g_order[k].u_del_fifo.fifo_mem[p];
+      end
+
+      // list heads and the beat held in the input register
+      logic [LAND_W-1:0] arr_head;
+      logic [LAND_W-1:0] del_head;
+      logic arr_valid;
+      logic del_valid;
+      logic r_mine;
+      logic r_last;
+      logic r_inner;
+      logic ar_out_mine;
+      logic ar_spare_mine;
+      logic [BEATS_W-1:0] head_beats;
+      logic [BEATS_W-1:0] head_arrived;
+
+      assign arr_head = arr_word[arr_rd];
+      assign del_head = del_word[del_rd];
+      assign arr_valid = (arr_count != '0);
+      assign del_valid = (del_count != '0);
+      assign r_mine = u_rd.u_land.rd_r_valid_q && (u_rd.u_land.rd_r_id_q == CLIENT);
+      assign r_last = r_mine && u_rd.u_land.rd_r_last_q;
+      assign r_inner = r_mine && !u_rd.u_land.rd_r_last_q;
+      assign ar_out_mine = ar_out_valid && (ar_out_client == CLIENT);
+      assign ar_spare_mine = ar_spare_valid && (ar_spare_client == CLIENT);
+      assign head_beats = u_rd.u_land.rd_lnd_beats_q[arr_head];
+      assign head_arrived = arrived_q[arr_head];
+
+      // pointers and counts
+      logic [LAND_SLOTS-1:0] arr_member;
+      logic [LAND_SLOTS-1:0] del_member;
+
+      always_comb begin
+        for (int i = 0; i < LAND_SLOTS; i++) begin
+          arr_member[i] = lnd_alloc[i] && (u_rd.u_land.rd_lnd_client_q[i] == CLIENT) &&
+              !u_rd.u_land.rd_lnd_done_q[i];
+          del_member[i] = lnd_alloc[i] && (u_rd.u_land.rd_lnd_client_q[i] == CLIENT) &&
+              !u_rd.u_land.rd_lnd_deq_q[i];
+        end
+      end
+
+      l_arrival_list :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          (arr_wr == POS_W'(arr_rd + arr_count)) && (arr_count <= LIST_DEPTH) &&
+          (arr_count == (POS_W + 1)'($countones(arr_member))));
+
+      l_delivery_list :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          (del_wr == POS_W'(del_rd + del_count)) && (del_count <= LIST_DEPTH) &&
+          (del_count == (POS_W + 1)'($countones(del_member))));
+
+      // every position of a list holds its own member slot, and only the head has beats counted
+      logic arr_words_ok;
+      logic del_words_ok;
+      logic arr_distinct_ok;
+      logic del_distinct_ok;
+      logic [LIST_DEPTH-1:0] arr_used;
+      logic [LIST_DEPTH-1:0] del_used;
+
+      always_comb begin
+        arr_words_ok = 1'b1;
+        del_words_ok = 1'b1;
+        for (int p = 0; p < LIST_DEPTH; p++) begin
+          arr_used[p] = ({1'b0, POS_W'(POS_W'(p) - arr_rd)} < arr_count);
+          del_used[p] = ({1'b0, POS_W'(POS_W'(p) - del_rd)} < del_count);
+          if (arr_used[p]) begin
+            arr_words_ok &= arr_member[arr_word[p]] &&
+                ((POS_W'(p) == arr_rd) || (arrived_q[arr_word[p]] == '0));
+          end
+          if (del_used[p]) begin
+            del_words_ok &= del_member[del_word[p]] &&
+                ((POS_W'(p) == del_rd) || (delivered_q[del_word[p]] == '0));
+          end
+        end
+        arr_distinct_ok = 1'b1;
+        del_distinct_ok = 1'b1;
+        for (int p = 0; p < LIST_DEPTH; p++) begin
+          for (int q = p + 1; q < LIST_DEPTH; q++) begin
+            if (arr_used[p] && arr_used[q]) arr_distinct_ok &= (arr_word[p] != arr_word[q]);
+            if (del_used[p] && del_used[q]) del_distinct_ok &= (del_word[p] != del_word[q]);
+          end
+        end
+      end
+
+      l_arrival_words :
+      assert property (@(posedge clk) disable iff (!rst_n) arr_words_ok);
+      l_arrival_distinct :
+      assert property (@(posedge clk) disable iff (!rst_n) arr_distinct_ok);
+      l_delivery_words :
+      assert property (@(posedge clk) disable iff (!rst_n) del_words_ok);
+      l_delivery_distinct :
+      assert property (@(posedge clk) disable iff (!rst_n) del_distinct_ok);
+
+      // beat counters of the list heads
+      l_arrival_head :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          u_rd.u_land.rd_arr_beat_q[k] == (arr_valid ? head_arrived : '0));
+
+      l_delivery_head :
+      assert property (@(posedge clk) disable iff (!rst_n) del_valid ?
+          ((u_rd.u_land.rd_del_beat_q[k] == delivered_q[del_head]) && !u_rd.u_land.rd_del_beat_q[k][0] &&
+           (u_rd.u_land.rd_del_beat_q[k] < u_rd.u_land.rd_lnd_beats_q[del_head])) :
+          (u_rd.u_land.rd_del_beat_q[k] == '0));
+
+      // The arrival list holds, in order, the slot whose last beat waits in the input register,
+      // the bursts the memory holds and the entries of the read address slice.
+      logic [POS_W-1:0] burst_base;
+      logic [POS_W-1:0] ar_base;
+      logic burst_lengths_ok;
+
+      assign burst_base = POS_W'(arr_rd + r_last);
+      assign ar_base = POS_W'(burst_base + bursts_q[k]);
+
+      always_comb begin
+        burst_lengths_ok = 1'b1;
+        for (int j = 0; j < BURSTS; j++) begin
+          if (j < bursts_q[k]) begin
+            burst_lengths_ok &= (u_rd.u_land.rd_lnd_beats_q[arr_word[POS_W'(burst_base + j)]] ==
+                BEATS_W'(burst_len_q[k][BURST_W'(burst_head_q[k] + j)]) + 1'b1);
+          end
+        end
+        if (ar_out_mine) begin
+          burst_lengths_ok &= (u_rd.u_land.rd_lnd_beats_q[arr_word[ar_base]] ==
+              BEATS_W'(ar_out_entry[3:0]) + 1'b1);
+        end
+        if (ar_spare_mine) begin
+          burst_lengths_ok &= (u_rd.u_land.rd_lnd_beats_q[arr_word[POS_W'(ar_base + ar_out_mine)]] ==
+              BEATS_W'(ar_spare_entry[3:0]) + 1'b1);
+        end
+      end
+
+      l_bursts :
+      assert property (@(posedge clk) disable iff (!rst_n) (bursts_q[k] <= BURSTS) &&
+          (arr_count == (POS_W + 1)'(r_last) + (POS_W + 1)'(bursts_q[k]) + (POS_W + 1)'(ar_out_mine) +
+           (POS_W + 1)'(ar_spare_mine)));
+
+      l_burst_lengths :
+      assert property (@(posedge clk) disable iff (!rst_n) burst_lengths_ok);
+
+      l_burst_beat :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          r_last ? ((burst_beat_q[k] == '0) && (head_arrived + 1'b1 == head_beats)) :
+          r_inner ? ((bursts_q[k] != '0) && (BEATS_W'(burst_beat_q[k]) == head_arrived + 1'b1) &&
+                     (head_arrived + 1'b1 < head_beats)) :
+          (BEATS_W'(burst_beat_q[k]) == (arr_valid ? head_arrived : '0)));
+
+      // requests wait in the client's slice with one to sixteen beats
+      l_request_beats :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          (!u_rd.u_req.g_slice[k].u_slice.u_skid.out_valid_q ||
+           ((req_out_entry[HW_SLOT_W+:HW_RD_BEATS_W] != '0) &&
+            (req_out_entry[HW_SLOT_W+:HW_RD_BEATS_W] <= 5'd16))) &&
+          (u_rd.u_req.g_slice[k].u_slice.u_skid.spare_empty_q ||
+           ((req_spare_entry[HW_SLOT_W+:HW_RD_BEATS_W] != '0) &&
+            (req_spare_entry[HW_SLOT_W+:HW_RD_BEATS_W] <= 5'd16))));
+    end
+  endgenerate
+
   // reachability
   c_slots_busy :
   cover property (@(posedge clk) disable iff (!rst_n) $countones(lnd_alloc) >= 6);
