@@ -30,13 +30,13 @@ cutpoint hw_job_rd_formal/w:u_rd.u_land.rd_ram_rdata
 memory_map
 opt -fast
 opt_clean -purge
-# The three proofs are staged, because one induction over every lemma did not finish in
-# minutes. Task own proves slot ownership with no assumption beyond the environment, land
-# proves arrival with the ownership lemmas assumed, and deliver proves delivery with both
-# assumed. Each assumption is proved in every reachable state by an earlier task.
+# The proofs are staged to keep each induction short. Task own proves slot ownership with no
+# assumption beyond the environment, land proves arrival with the ownership lemmas assumed,
+# and deliver proves delivery, the output register and kills with both assumed. Each lemma
+# assumed by a task is proved in every reachable state by an earlier one.
 select -set ownership */*l_class_counts */*a_alloc_* */*a_ar_client */*a_ram_port */*l_address_clients */*l_read_id */*l_idle_client */*l_slot_fields */*l_request_beats
 select -set arrival */*l_slot_arrival */*l_arrival_* */*l_burst* */*a_take*
-select -set delivery */*l_slot_delivery */*l_delivery_* */*a_deliver* */*a_release*
+select -set delivery */*l_slot_delivery */*l_delivery_* */*a_deliver* */*a_release* */*l_pipe_* */*l_out_* */*a_out_* */*a_outq_* */*a_dead_* */*a_killed_* */*a_busy_*
 own: chformal -assert -remove @arrival @delivery
 land: chformal -assert2assume @ownership
 land: chformal -assert -remove @delivery

@@ -282,8 +282,8 @@ module hw_job_rd_formal (
       !(u_rd.u_land.rd_wr_valid_q && u_rd.u_land.rd_s1_valid_q));
 
   // Lemmas for the induction. They tie the per-client order lists, the read address slice,
-  // the memory model and the input register to the landing slots, so that every position of a
-  // list, every burst and every beat in flight is accounted to exactly one slot.
+  // the memory model and the input register to the landing slots, so that every list
+  // position, burst and beat in flight belongs to one slot.
   localparam LIST_DEPTH = 16;
   localparam POS_W = 4;
   localparam AR_W = HW_ID_W + HW_ALIGN_ADDR_W + 4;
@@ -541,6 +541,108 @@ module hw_job_rd_formal (
     end
   endgenerate
 
+  // Output register and kills. A beat of a killed job never reaches a client, a dead slot is
+  // never selected, and a job reads as idle only when none of its slots or beats remain.
+  localparam OUTQ_DEPTH = HW_RD_SKID - 1;
+  localparam OUTQ_PTR_W = 3;
+
+  logic [HW_CLIENTS-1:0] out_valid;
+  logic [HW_SLOT_W-1:0] out_job;
+  logic out_full;
+  logic [OUTQ_PTR_W-1:0] outq_rd;
+  logic [OUTQ_PTR_W:0] outq_count;
+  logic [OUTQ_PTR_W:0] outq_end;
+  logic [HW_SLOT_W-1:0] outq_job[OUTQ_DEPTH];
+  logic [OUTQ_DEPTH-1:0] outq_used;
+  logic [OUTQ_PTR_W:0] s1_beats;
+  logic [OUTQ_PTR_W:0] s2_beats;
+  logic [OUTQ_PTR_W:0] s3_beats;
+
+  assign out_valid = u_rd.u_land.rd_out_valid_q;
+  assign out_job = u_rd.u_land.rd_out_job_q;
+  assign out_full = (out_valid != '0);
+  assign outq_rd = u_rd.u_land.u_outq.rd_ptr_q;
+  assign outq_count = u_rd.u_land.u_outq.count_q;
+  assign outq_end = (OUTQ_PTR_W + 1)'(outq_rd) + outq_count;
+  assign s1_beats = u_rd.u_land.rd_s1_valid_q ? (u_rd.u_land.rd_s1_two_q ? 4'd2 : 4'd1) : 4'd0;
+  assign s2_beats = u_rd.u_land.rd_s2_valid_q ? (u_rd.u_land.rd_s2_two_q ? 4'd2 : 4'd1) : 4'd0;
+  assign s3_beats = u_rd.u_land.rd_s3_valid_q ? 4'd1 : 4'd0;
+
+  generate
+    for (genvar p = 0; p < OUTQ_DEPTH; p++) begin : g_outq
+      assign outq_job[p] = u_rd.u_land.u_outq.fifo_mem[p][1+:HW_SLOT_W];
+      assign outq_used[p] = ((p >= outq_rd) ? (OUTQ_PTR_W + 1)'(p - outq_rd) :
+                             (OUTQ_PTR_W + 1)'(p + OUTQ_DEPTH - outq_rd)) < outq_count;
+    end
+  endgenerate
+
+  a_out_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) ((out_valid & (out_valid - 1'b1)) == '0));
+  a_out_live :
+  assert property (@(posedge clk) disable iff (!rst_n) !out_full || !job_kill[out_job]);
+  // the job of a held beat had no kill announced in the cycle before
+  l_out_announced :
+  assert property (@(posedge clk) disable iff (!rst_n) !out_full || !kill_next_q[out_job]);
+  a_dead_unselected :
+  assert property (@(posedge clk) disable iff (!rst_n) !select || !u_rd.u_land.rd_lnd_dead_q[select_land]);
+  a_outq_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !u_rd.u_land.rd_push || u_rd.u_land.rd_outq_in_ready);
+
+  // a slot of a killed job is marked dead in the next cycle
+  logic [LAND_SLOTS-1:0] slot_killed_q;
+
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < LAND_SLOTS; i++) begin
+      slot_killed_q[i] <= lnd_alloc[i] && job_kill[u_rd.u_land.rd_lnd_job_q[i]];
+    end
+  end
+
+  a_killed_dead :
+  assert property (@(posedge clk) disable iff (!rst_n) (slot_killed_q & ~u_rd.u_land.rd_lnd_dead_q) == '0);
+
+  // the stages after select hold at most one line, and the credit bounds the beats in flight
+  l_pipe_stages :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(u_rd.u_land.rd_s2_valid_q && u_rd.u_land.rd_s2_two_q && u_rd.u_land.rd_s1_valid_q) &&
+      !(u_rd.u_land.rd_s3_valid_q && u_rd.u_land.rd_s2_valid_q) &&
+      (!u_rd.u_land.rd_s3_valid_q || u_rd.u_land.rd_s2_two_q) &&
+      (u_rd.u_land.rd_inflight_q == s1_beats + s2_beats + s3_beats) && (outq_count <= OUTQ_DEPTH) &&
+      (outq_rd < OUTQ_DEPTH) && ((OUTQ_PTR_W + 1)'(u_rd.u_land.u_outq.wr_ptr_q) ==
+       ((outq_end >= OUTQ_DEPTH) ? outq_end - OUTQ_DEPTH : outq_end)) &&
+      (outq_count + u_rd.u_land.rd_inflight_q + out_full <= HW_RD_SKID));
+
+  // busy covers every slot and beat of the job
+  generate
+    for (genvar j = 0; j < HW_SLOTS; j++) begin : g_job
+      logic [OUTQ_PTR_W:0] queued;
+      logic [OUTQ_PTR_W:0] staged;
+      logic slot_held;
+
+      always_comb begin
+        queued = '0;
+        for (int p = 0; p < OUTQ_DEPTH; p++) begin
+          if (outq_used[p] && (outq_job[p] == HW_SLOT_W'(j))) queued += 1'b1;
+        end
+        slot_held = 1'b0;
+        for (int i = 0; i < LAND_SLOTS; i++) begin
+          if (lnd_alloc[i] && (u_rd.u_land.rd_lnd_job_q[i] == HW_SLOT_W'(j))) slot_held = 1'b1;
+        end
+      end
+
+      assign staged = ((u_rd.u_land.rd_s1_job_q == HW_SLOT_W'(j)) ? s1_beats : '0) +
+          ((u_rd.u_land.rd_s2_job_q == HW_SLOT_W'(j)) ? s2_beats + s3_beats : '0);
+
+      l_pipe_count :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          u_rd.u_land.rd_pipe_count_q[j] == staged + queued);
+
+      a_busy_covers :
+      assert property (@(posedge clk) disable iff (!rst_n) rd_busy[j] ||
+          (!slot_held && (staged == '0) && (queued == '0) && !(out_full && (out_job == HW_SLOT_W'(j)))));
+    end
+  endgenerate
+
   // reachability
   c_slots_busy :
   cover property (@(posedge clk) disable iff (!rst_n) $countones(lnd_alloc) >= 6);
@@ -548,6 +650,9 @@ module hw_job_rd_formal (
   cover property (@(posedge clk) disable iff (!rst_n) (lnd_release & u_rd.u_land.rd_lnd_dead_q) != '0);
   c_live_freed :
   cover property (@(posedge clk) disable iff (!rst_n) (lnd_release & ~u_rd.u_land.rd_lnd_dead_q) != '0);
+  c_out_withdrawn :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      out_full && job_kill_next[out_job] && ((out_valid & rd_data_ready) == '0));
   c_interleave :
   cover property (@(posedge clk) disable iff (!rst_n)
       r_fire && (bursts_q[0] != '0) && (bursts_q[1] != '0) && (burst_beat_q[m_axi_rid[0] ^ 1'b1] != '0));
