@@ -6,11 +6,11 @@ cover
 
 [options]
 own: mode prove
-own: depth 3
+own: depth 2
 land: mode prove
-land: depth 3
+land: depth 2
 deliver: mode prove
-deliver: depth 3
+deliver: depth 2
 cover: mode cover
 cover: depth 16
 multiclock off
