@@ -36,7 +36,7 @@ opt_clean -purge
 # assumed by a task is proved in every reachable state by an earlier one.
 select -set ownership */*l_class_counts */*a_alloc_* */*a_ar_client */*a_ram_port */*l_address_clients */*l_read_id */*l_idle_client */*l_slot_fields */*l_request_beats
 select -set arrival */*l_slot_arrival */*l_arrival_* */*l_burst* */*a_take*
-select -set delivery */*l_slot_delivery */*l_delivery_* */*a_deliver* */*a_release* */*l_pipe_* */*l_out_* */*a_out_* */*a_outq_* */*a_dead_* */*a_killed_* */*a_busy_*
+select -set delivery */*l_slot_delivery */*l_delivery_* */*a_deliver* */*a_release* */*l_pipe_* */*l_out_* */*a_out_* */*a_outq_* */*a_dead_* */*a_killed_* */*a_busy_* */*l_order* */*a_out_order */*a_out_last */*a_drop_*
 own: chformal -assert -remove @arrival @delivery
 land: chformal -assert2assume @ownership
 land: chformal -assert -remove @delivery

@@ -158,6 +158,14 @@ module hw_job_rd_formal (
   m_kill_next_held :
   assume property (@(posedge clk) disable iff (!rst_n) (job_kill & ~job_kill_next) == '0);
 
+  // an announced kill rises in the next cycle unless it is already high
+  logic [HW_SLOTS-1:0] kill_prev_q;
+
+  always_ff @(posedge clk) kill_prev_q <= {HW_SLOTS{rst_n}} & job_kill;
+
+  m_kill_follows :
+  assume property (@(posedge clk) disable iff (!rst_n) (kill_next_q & ~kill_prev_q & ~job_kill) == '0);
+
   generate
     for (genvar k = 0; k < CLIENTS_USED; k++) begin : g_client
       m_req_beats :
@@ -642,6 +650,183 @@ module hw_job_rd_formal (
           (!slot_held && (staged == '0) && (queued == '0) && !(out_full && (out_job == HW_SLOT_W'(j)))));
     end
   endgenerate
+
+  // Order to the clients. Every selected beat carries a number counted per client and job,
+  // and the flag of the last beat of its slot, both taken at select. A beat leaves the output
+  // register to its client, or is dropped for a kill, in the order of those numbers.
+  localparam SEQ_W = 4;
+  localparam LINE_BEATS = 2;
+
+  logic [SEQ_W-1:0] select_seq_q[CLIENTS_USED][HW_SLOTS];
+  logic [SEQ_W-1:0] retire_seq_q[CLIENTS_USED][HW_SLOTS];
+  logic [SEQ_W-1:0] s1_seq_q;
+  logic [SEQ_W-1:0] s2_seq_q;
+  logic [SEQ_W-1:0] queue_seq_q[OUTQ_DEPTH];
+  logic [SEQ_W-1:0] out_seq_q;
+  logic [LINE_BEATS-1:0] s1_final_q;
+  logic [LINE_BEATS-1:0] s2_final_q;
+  logic queue_final_q[OUTQ_DEPTH];
+  logic out_final_q;
+  logic [HW_CLIENT_W-1:0] select_client;
+  logic [HW_SLOT_W-1:0] select_job;
+  logic [HW_CLIENT_W-1:0] out_client;
+  logic [HW_CLIENT_W-1:0] outq_client;
+  logic [HW_SLOT_W-1:0] outq_head_job;
+  logic [SEQ_W-1:0] select_seq;
+  logic [SEQ_W-1:0] push_seq;
+  logic push_final;
+  logic out_retire;
+  logic outq_drop;
+  logic out_taken;
+  logic [HW_CLIENT_W-1:0] outq_entry_client[OUTQ_DEPTH];
+  logic outq_entry_last[OUTQ_DEPTH];
+
+  generate
+    for (genvar p = 0; p < OUTQ_DEPTH; p++) begin : g_entry
+      assign outq_entry_client[p] = u_rd.u_land.u_outq.fifo_mem[p][HW_SLOT_W+1+:HW_CLIENT_W];
+      assign outq_entry_last[p] = u_rd.u_land.u_outq.fifo_mem[p][0];
+    end
+  endgenerate
+
+  assign select_client = u_rd.u_land.rd_sel_client;
+  assign select_job = u_rd.u_land.rd_sel_job;
+  assign outq_client = u_rd.u_land.rd_outq_client;
+  assign outq_head_job = u_rd.u_land.rd_outq_job;
+  assign out_taken = ((out_valid & rd_data_ready) != '0);
+  assign out_retire = out_full && (out_taken || u_rd.u_land.rd_out_killed);
+  assign outq_drop = u_rd.u_land.rd_outq_pop && u_rd.u_land.rd_outq_killed;
+  assign push_seq = u_rd.u_land.rd_s3_valid_q ? s2_seq_q + 1'b1 : s2_seq_q;
+  assign push_final = u_rd.u_land.rd_s3_valid_q ? s2_final_q[1] : s2_final_q[0];
+
+  always_comb begin
+    out_client = '0;
+    for (int c = 0; c < HW_CLIENTS; c++) begin
+      if (out_valid[c]) out_client = HW_CLIENT_W'(c);
+    end
+    select_seq = '0;
+    for (int k = 0; k < CLIENTS_USED; k++) begin
+      if (select_client == HW_CLIENT_W'(k)) select_seq = select_seq_q[k][select_job];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int k = 0; k < CLIENTS_USED; k++) begin
+        for (int j = 0; j < HW_SLOTS; j++) begin
+          select_seq_q[k][j] <= '0;
+          retire_seq_q[k][j] <= '0;
+        end
+      end
+    end else begin
+      for (int k = 0; k < CLIENTS_USED; k++) begin
+        for (int j = 0; j < HW_SLOTS; j++) begin
+          if (select && (select_client == HW_CLIENT_W'(k)) && (select_job == HW_SLOT_W'(j))) begin
+            select_seq_q[k][j] <= select_seq_q[k][j] + SEQ_W'(select_count);
+          end
+          retire_seq_q[k][j] <= retire_seq_q[k][j] +
+              SEQ_W'(out_retire && (out_client == HW_CLIENT_W'(k)) && (out_job == HW_SLOT_W'(j))) +
+              SEQ_W'(outq_drop && (outq_client == HW_CLIENT_W'(k)) && (outq_head_job == HW_SLOT_W'(j)));
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (select) begin
+      s1_seq_q <= select_seq;
+      s1_final_q <= {u_rd.u_land.rd_sel_beat + 5'd2 == select_beats, u_rd.u_land.rd_sel_beat + 5'd1 == select_beats};
+    end
+    if (u_rd.u_land.rd_s1_valid_q) begin
+      s2_seq_q <= s1_seq_q;
+      s2_final_q <= s1_final_q;
+    end
+    if (u_rd.u_land.rd_push && u_rd.u_land.rd_outq_in_ready) begin
+      queue_seq_q[u_rd.u_land.u_outq.wr_ptr_q] <= push_seq;
+      queue_final_q[u_rd.u_land.u_outq.wr_ptr_q] <= push_final;
+    end
+    if (u_rd.u_land.rd_out_load) begin
+      out_seq_q <= queue_seq_q[outq_rd];
+      out_final_q <= queue_final_q[outq_rd];
+    end
+  end
+
+  a_out_order :
+  assert property (@(posedge clk) disable iff (!rst_n) !out_taken || (out_client >= CLIENTS_USED) ||
+      (out_seq_q == retire_seq_q[out_client[0]][out_job]));
+  a_out_last :
+  assert property (@(posedge clk) disable iff (!rst_n) !out_taken || (u_rd.u_land.rd_out_last_q == out_final_q));
+
+  // a beat is dropped only for a job whose kill is high in the next cycle
+  logic [HW_SLOTS-1:0] dropped_q;
+
+  always_ff @(posedge clk) begin
+    for (int j = 0; j < HW_SLOTS; j++) begin
+      dropped_q[j] <= rst_n && ((outq_drop && (outq_head_job == HW_SLOT_W'(j))) ||
+          (out_full && !out_taken && u_rd.u_land.rd_out_killed && (out_job == HW_SLOT_W'(j))));
+    end
+  end
+
+  a_drop_killed :
+  assert property (@(posedge clk) disable iff (!rst_n) (dropped_q & ~job_kill) == '0);
+
+  // Every beat between select and its client, oldest first, carries the next number of its
+  // client and job and the last flag of its own beat.
+  logic order_ok;
+  logic final_ok;
+
+  always_comb begin
+    order_ok = 1'b1;
+    for (int k = 0; k < CLIENTS_USED; k++) begin
+      for (int j = 0; j < HW_SLOTS; j++) begin
+        automatic logic [SEQ_W-1:0] next = retire_seq_q[k][j];
+        automatic logic [HW_CLIENT_W-1:0] client = HW_CLIENT_W'(k);
+        automatic logic [HW_SLOT_W-1:0] job = HW_SLOT_W'(j);
+        if (out_full && (out_client == client) && (out_job == job)) begin
+          order_ok &= (out_seq_q == next);
+          next += 1'b1;
+        end
+        for (int n = 0; n < OUTQ_DEPTH; n++) begin
+          automatic int p = (outq_rd + n) % OUTQ_DEPTH;
+          if ((n < outq_count) && (outq_entry_client[p] == client) && (outq_job[p] == job)) begin
+            order_ok &= (queue_seq_q[p] == next);
+            next += 1'b1;
+          end
+        end
+        if (u_rd.u_land.rd_s3_valid_q && (u_rd.u_land.rd_s2_client_q == client) &&
+            (u_rd.u_land.rd_s2_job_q == job)) begin
+          order_ok &= (s2_seq_q + 1'b1 == next);
+          next += 1'b1;
+        end
+        if (u_rd.u_land.rd_s2_valid_q && (u_rd.u_land.rd_s2_client_q == client) &&
+            (u_rd.u_land.rd_s2_job_q == job)) begin
+          order_ok &= (s2_seq_q == next);
+          next += SEQ_W'(s2_beats);
+        end
+        if (u_rd.u_land.rd_s1_valid_q && (u_rd.u_land.rd_s1_client_q == client) &&
+            (u_rd.u_land.rd_s1_job_q == job)) begin
+          order_ok &= (s1_seq_q == next);
+          next += SEQ_W'(s1_beats);
+        end
+        order_ok &= (select_seq_q[k][j] == next);
+      end
+    end
+    final_ok = (!out_full || (u_rd.u_land.rd_out_last_q == out_final_q)) &&
+        (!u_rd.u_land.rd_s1_valid_q ||
+         (((u_rd.u_land.rd_s1_last_q && !u_rd.u_land.rd_s1_two_q) == s1_final_q[0]) &&
+          (!u_rd.u_land.rd_s1_two_q || (u_rd.u_land.rd_s1_last_q == s1_final_q[1])))) &&
+        (!u_rd.u_land.rd_s2_valid_q ||
+         ((u_rd.u_land.rd_s2_last_q && !u_rd.u_land.rd_s2_two_q) == s2_final_q[0])) &&
+        (!(u_rd.u_land.rd_s2_valid_q || u_rd.u_land.rd_s3_valid_q) || !u_rd.u_land.rd_s2_two_q ||
+         (u_rd.u_land.rd_s2_last_q == s2_final_q[1]));
+    for (int p = 0; p < OUTQ_DEPTH; p++) begin
+      if (outq_used[p]) final_ok &= (outq_entry_last[p] == queue_final_q[p]);
+    end
+  end
+
+  l_order :
+  assert property (@(posedge clk) disable iff (!rst_n) order_ok);
+  l_order_last :
+  assert property (@(posedge clk) disable iff (!rst_n) final_ok);
 
   // reachability
   c_slots_busy :

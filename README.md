@@ -157,7 +157,7 @@ fails on any result other than PASS and prints the mode and depth of each task.
 | `dv/formal/job/hw_job_table.sby` | one record per accepted descriptor, in submission order, for queued, in-flight, record-time and abort-all aborts; table slots and ring entries return only at their record; a due record is issued within 6 cycles | unbounded (PDR) |
 | `dv/formal/job/hw_job_rd.sby`, task `own` | a landing slot is owned by one burst at a time and every accepted read gets one; a landing-ram read is never displaced by a write; read ids name a requesting client | unbounded (k-induction) |
 | `dv/formal/job/hw_job_rd.sby`, task `land` | every beat lands in its own burst's slot, in the order of the client's bursts, and the last beat of a burst is the last of its slot | unbounded (k-induction) |
-| `dv/formal/job/hw_job_rd.sby`, task `deliver` | beats leave once each and after they arrived; a slot, killed or not, is freed only when all its beats are in and, if live, delivered; the output queue never overflows; the output register holds one client's beat and never one of a killed job; a killed job's slots are marked dead in the next cycle and never selected; a job reads as idle only when none of its slots or beats remain | unbounded (k-induction) |
+| `dv/formal/job/hw_job_rd.sby`, task `deliver` | beats leave once each and after they arrived; a slot, killed or not, is freed only when all its beats are in and, if live, delivered; the output queue never overflows; a client receives the beats of each job in the order they were selected, with `rd_data_last` on the last beat of each slot; the output register holds one client's beat and never one of a killed job; a beat is dropped only for a job whose kill rises; a killed job's slots are marked dead in the next cycle and never selected; a job reads as idle only when none of its slots or beats remain | unbounded (k-induction) |
 | `dv/formal/inf/hw_inf_copy.sby` | a history write carries the line completed in the cycle before, within the current chunk | unbounded (k-induction) |
 
 The job table is proved with the fetch unit and the record writer as free inputs, and the
@@ -370,12 +370,10 @@ known-start tests were added.
   the target.
 - Short repeats at 64-bit output run at 0.955 runs per cycle against the target of one,
   bound by the 512-bit write port (see the results table).
-- The read streamer proof follows every beat by slot and beat index up to its selection, and
-  from there to the output register only as a count per job. The order of the beats a
-  client receives, their `rd_data_last` flag and their data (the landing ram's read data is
-  free) are not part of the proof. A killed job's slots are proved to be marked dead, never
-  selected and freed only once their beats are in, but not to be freed within a bound,
-  because a live slot ahead of them in a client's list waits for that client.
+- The read streamer proof leaves out the beat data, because the landing ram's read data is
+  free. A killed job's slots are proved to be marked dead, never selected and freed only
+  once their beats are in, but not to be freed within a bound, because a live slot ahead of
+  them in a client's list waits for that client.
 - The staging proof lets a producer have one chunk in the writer at a time, counted where
   the lines leave the slice. In the block an engine can be given its next chunk while its
   last line still waits in the slice, and the bypass can queue several stored chunks, so
