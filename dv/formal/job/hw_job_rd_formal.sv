@@ -838,6 +838,8 @@ module hw_job_rd_formal (
   c_out_withdrawn :
   cover property (@(posedge clk) disable iff (!rst_n)
       out_full && job_kill_next[out_job] && ((out_valid & rd_data_ready) == '0));
+  c_queue_dropped :
+  cover property (@(posedge clk) disable iff (!rst_n) outq_drop);
   c_interleave :
   cover property (@(posedge clk) disable iff (!rst_n)
       r_fire && (bursts_q[0] != '0) && (bursts_q[1] != '0) && (burst_beat_q[m_axi_rid[0] ^ 1'b1] != '0));
