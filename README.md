@@ -157,7 +157,7 @@ fails on any result other than PASS and prints the mode and depth of each task.
 | `dv/formal/job/hw_job_table.sby` | one record per accepted descriptor, in submission order, for queued, in-flight, record-time and abort-all aborts; table slots and ring entries return only at their record; a due record is issued within 6 cycles | unbounded (PDR) |
 | `dv/formal/job/hw_job_rd.sby`, task `own` | a landing slot is owned by one burst at a time and every accepted read gets one; a landing-ram read is never displaced by a write; read ids name a requesting client | unbounded (k-induction) |
 | `dv/formal/job/hw_job_rd.sby`, task `land` | every beat lands in its own burst's slot, in the order of the client's bursts, and the last beat of a burst is the last of its slot | unbounded (k-induction) |
-| `dv/formal/job/hw_job_rd.sby`, task `deliver` | beats leave once each and after they arrived; a slot, killed or not, is freed only when all its beats are in and, if live, delivered; the output queue never overflows; a client receives the beats of each job in the order they were selected, with `rd_data_last` on the last beat of each slot; the output register holds one client's beat and never one of a killed job; a beat is dropped only for a job whose kill rises; a killed job's slots are marked dead in the next cycle and never selected; a job reads as idle only when none of its slots or beats remain | unbounded (k-induction) |
+| `dv/formal/job/hw_job_rd.sby`, task `deliver` | beats leave once each and after they arrived; a slot, killed or not, is freed only when all its beats are in and, if live, delivered; the output queue never overflows; a client receives the beats of each job in the order they were selected, with `rd_data_last` on the last beat of each slot; the output register holds one client's beat and never one of a killed job; a beat is dropped only for a job whose kill is high in the next cycle; a killed job's slots are marked dead in the next cycle and never selected; a job reads as idle only when none of its slots or beats remain | unbounded (k-induction) |
 | `dv/formal/inf/hw_inf_copy.sby` | a history write carries the line completed in the cycle before, within the current chunk | unbounded (k-induction) |
 
 The job table is proved with the fetch unit and the record writer as free inputs, and the
