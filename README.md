@@ -146,8 +146,10 @@ target.
 `make formal` runs SymbiYosys on small configurations of the units where simulation misses
 faults most easily. Free inputs stand for the environment, and each assumption on them is
 one that the interface specification or the neighbouring unit guarantees, with its reason
-in a comment of the proof harness. Every property is also a concurrent assertion in a bound
-checker in `dv/sva`, so the top-level regression checks it in simulation too. The target
+in a comment of the proof harness. The staging proof checks the assertions of its bound
+checker in `dv/sva`, so the top-level regression checks them in simulation too. The
+properties of the job table, read streamer and history copy proofs are written in their
+proof harnesses, and none of their assertion names appears in a bound checker. The target
 fails on any result other than PASS and prints the mode and depth of each task.
 
 | Proof | Properties | Depth |
