@@ -100,6 +100,46 @@ Test plan
        over 64 bits, cut runs and wrong counts; windows, streams and records ending at
        2^40. Every written byte is checked against the model as it is written. Stored
        cases are in ``dv/tests/cases``.
+   * - Edge runs (``test_edge_repeats``)
+     - short repeats of 3 and 10 values at every value byte count, at the top and bottom of
+       each count and padded to 8 bytes, signed and unsigned, at every output width
+   * - Edge runs (``test_edge_run_lengths``)
+     - direct runs of one value at every width code and of 512 values at widths 1, 2, 4, 24
+       and 64; delta runs of 3, 4, 40 and 512 values at every width code with delta bases
+       of 0, 1, -1, 2^63 - 1 and -2^63; fixed deltas at the same bases; delta runs of one
+       and two values with a width code and a ten-byte delta base
+   * - Edge runs (``test_edge_patched``)
+     - patches that reach or pass bit 63 (data width 64 with patches among them), eight-byte
+       sign-magnitude bases at the extremes, a one-value run patched at index 0, 64-bit
+       entries with fillers out to index 511, 31 entries of 64 bits
+   * - Edge counts (``test_edge_count_cut``)
+     - a count ending after the first, middle, next-to-last and last value of each run type;
+       a value too wide for the output at the count (``DEC_COUNT_OVER``) and just before it
+       (``DEC_WIDTH``)
+   * - Edge predicates (``test_edge_predicate``)
+     - every operator against bounds whose low bits match a value but whose upper bits lie
+       outside the output width, equal bounds and crossed bounds, at every output width,
+       signed and unsigned
+   * - Edge bitmaps (``test_edge_bitmap_capacity``)
+     - bitmap-in with every bit set and none for counts 17 to 24 over a bitmap-out window
+       holding the inverse, capacity equal to the selected bytes and one byte short in each
+       filter mode and width, nothing selected into a capacity of 0, predicate count 0
+   * - Edge streams (``test_edge_stream_ends``)
+     - streams ending on a beat, starting at a page's last byte and ending one byte into a
+       page; one-byte chunks up to a page end; stored and compressed chunks at a chunk-size
+       limit of 1,000 and one below; a stored Deflate block whose body equals the limit;
+       compressed chunks that inflate to nothing
+   * - Edge offsets (``test_edge_chunk_offsets``)
+     - ``DEC_WIDTH``, ``DEC_COUNT_OVER``, ``HDR_TRUNCATED`` and ``HDR_VARINT`` on a run whose
+       header is a chunk's last byte, follows an empty chunk or sits alone in a chunk;
+       ``DEC_COUNT_SHORT`` with empty chunks after the data
+   * - Edge aborts (``test_edge_abort_phases``)
+     - abort of a draining job (ignored and flagged), abort mid-output followed by a second
+       abort of the same job (ignored and flagged), abort of a bitmap job waiting for the B
+       responses of the job before it
+   * - Edge ring (``test_edge_ring_wrap``)
+     - three rounds of 15 queued jobs across the ring wrap, mixing done, count over and
+       short, undefined codec, capacity short, cut streams and aborts of queued slots
    * - Later releases
      - patched base with fillers, non-increasing patch indices and 35- to 40-bit patch
        entries at 32-bit output; the filter modes with operators at the bounds, chained

@@ -1,0 +1,568 @@
+import cocotb
+from cocotb.triggers import ClockCycles
+from orcmodel import Err, Mode, Op, chunks, rlev2
+from orcmodel import model as orcmodel
+
+import orc_env as orc
+from orc_env import CODEC_ZLIB, WID_OUTPUT
+from orc_mem import BEAT_BYTES, PAGE_BYTES
+from orc_stim import bounds, mixed_stream, stored_split
+
+MASK64 = (1 << 64) - 1
+SIGN64 = 1 << 63
+WIDTHS = (8, 16, 32, 64)
+
+
+def codes_of(job):
+    return set().union(*(outcome.codes for outcome in job.expected.outcomes))
+
+
+def expect(job, code=Err.NONE):
+    assert code in codes_of(job), \
+        f"model gives {job.expected.outcomes} for '{job.label}', the test meant {Err(code).name}"
+
+
+def narrowest(values, signed):
+    for width in WIDTHS:
+        low, high = bounds(width, signed)
+        if all(low <= value <= high for value in values):
+            return width
+    return 64
+
+
+def model_rows(env, job):
+    expected = orcmodel.run_job(job.descriptor, env.mem.memory.read, inf_enable=bool(env.inf_enable),
+                                flt_enable=bool(env.flt_enable), filter_built=job.filter_built,
+                                pb_built=orc.PB_BUILT)
+    return expected.rows
+
+
+# short repeats
+def repeat_cases():
+    cases = []
+    for signed in (False, True):
+        runs = []
+        for size in range(1, 9):
+            top = 8 * size
+            if signed:
+                # zigzag codes at the top and bottom of each byte count
+                codes = [(1 << top) - 1, (1 << top) - 2, 1 << (top - 8) if size > 1 else 1, 0]
+                values = [rlev2.to_signed(rlev2.unzigzag(code) & MASK64) for code in codes]
+            else:
+                values = [(1 << top) - 1, 1 << (top - 8) if size > 1 else 1, 0]
+            for value in values:
+                for count in (3, 10):
+                    runs.append((value, count, size))
+                    runs.append((value & 0x7F if not signed else (value % 50) - 25, count, 8))
+        for width in WIDTHS:
+            encoder = rlev2.Encoder(signed)
+            for value, count, size in runs:
+                low, high = bounds(width, signed)
+                if low <= value <= high:
+                    encoder.short_repeat(value, count, size=size)
+            cases.append((f"repeats {'signed' if signed else 'unsigned'} w{width}", bytes(encoder.data),
+                          len(encoder.values), dict(width=width, signed=signed)))
+    return cases
+
+
+# direct and delta runs of 1 to 512 values
+def delta_words(rng, count, width, delta_base):
+    packed = [rng.getrandbits(width) for _ in range(max(0, count - 2))]
+    if packed:
+        packed[rng.randrange(len(packed))] = (1 << width) - 1
+    words = [rng.getrandbits(64)]
+    if count > 1:
+        words.append((words[0] + delta_base) & MASK64)
+    for step in packed:
+        words.append((words[-1] + (step if delta_base >= 0 else -step)) & MASK64)
+    return words
+
+
+def delta_count_header(code, count, base, delta_base):
+    # hand-made so that a run of one or two values can carry any width code and delta base
+    header = (3 << 14 | code << 9 | (count - 1)).to_bytes(2, "big")
+    return header + rlev2.varint(base) + rlev2.varint(rlev2.zigzag(delta_base))
+
+
+def run_length_cases(rng):
+    cases = []
+
+    # direct: one value at every width code, 512 values at the aligned widths
+    for signed in (False, True):
+        encoder = rlev2.Encoder(signed)
+        for width in rlev2.WIDTHS:
+            top = (1 << width) - 1
+            encoder.direct([rlev2.unzigzag(top) if signed else top], width=width)
+        cases.append((f"direct x1 every width {'signed' if signed else 'unsigned'}", bytes(encoder.data),
+                      len(encoder.values), dict(signed=signed)))
+        for width in (1, 2, 4, 24, 64):
+            encoder = rlev2.Encoder(signed)
+            codes = [rng.getrandbits(width) for _ in range(512)]
+            codes[0] = (1 << width) - 1
+            codes[511] = 0
+            values = [rlev2.unzigzag(code) if signed else code for code in codes]
+            encoder.direct(values, width=width)
+            cases.append((f"direct x512 width {width} {'signed' if signed else 'unsigned'}", bytes(encoder.data),
+                          512, dict(signed=signed)))
+
+    # delta at every width code, the largest and smallest delta bases
+    bases = (0, 1, -1, SIGN64 - 1, -SIGN64, 12345, -987654321)
+    for count in (3, 4, 512):
+        encoder = rlev2.Encoder(False)
+        for number, width in enumerate(rlev2.WIDTHS[1:]):
+            delta_base = bases[number % len(bases)]
+            encoder.delta(delta_words(rng, count, width, delta_base), width=width)
+        cases.append((f"delta x{count} every width", bytes(encoder.data), len(encoder.values), {}))
+    encoder = rlev2.Encoder(True)
+    for number, width in enumerate(rlev2.WIDTHS[1:]):
+        words = delta_words(rng, 40, width, bases[(number + 3) % len(bases)])
+        encoder.delta([rlev2.to_signed(word) for word in words], width=width)
+    cases.append(("delta x40 every width signed", bytes(encoder.data), len(encoder.values), dict(signed=True)))
+
+    # fixed delta at the signed extremes of the step
+    for signed in (False, True):
+        encoder = rlev2.Encoder(signed)
+        for delta_base in bases:
+            for count in (2, 3, 512):
+                start = rng.getrandbits(64)
+                words = [(start + delta_base * index) & MASK64 for index in range(count)]
+                encoder.delta([rlev2.to_signed(word) if signed else word for word in words], width=0)
+        cases.append((f"fixed delta extremes {'signed' if signed else 'unsigned'}", bytes(encoder.data),
+                      len(encoder.values), dict(signed=signed)))
+
+    # one and two values with a width code and a ten-byte delta base
+    stream = b""
+    count = 0
+    for code in (0, 1, 17, 31):
+        for values in (1, 2):
+            for delta_base in (-SIGN64, SIGN64 - 1, -1):
+                stream += delta_count_header(code, values, rng.getrandbits(64), delta_base)
+                count += values
+    cases.append(("delta of one and two values", stream, count, {}))
+    return cases
+
+
+# patched base at its widest
+def patched_cases(rng):
+    cases = []
+
+    def add(label, width, base, data, patch_width, gap_width, entries, signed=False, base_bytes=None):
+        run = rlev2.patched_base_run(width, base, data, patch_width, gap_width, entries, base_bytes=base_bytes)
+        cases.append((label, run, len(data), dict(signed=signed)))
+
+    # patches that reach or pass bit 63
+    for width, patch_width in ((64, 8), (48, 24), (40, 24), (56, 8), (32, 32), (24, 40)):
+        data = [rng.getrandbits(width) for _ in range(100)]
+        entries = [(index and 9) << patch_width | rng.getrandbits(patch_width) | 1 << (patch_width - 1)
+                   for index in range(11)]
+        add(f"data {width} patch {patch_width}", width, rng.getrandbits(20), data, patch_width, 4, entries)
+
+    # sign-magnitude bases of eight bytes
+    for base in (SIGN64 - 1, -(SIGN64 - 1), -1, 0):
+        data = [rng.getrandbits(8) for _ in range(64)]
+        entries = [3 << 12 | 0xFFF, 60 << 12 | 0x800]
+        add(f"base {base}", 8, base, data, 12, 6, entries, signed=True, base_bytes=8)
+        add(f"base {base} unsigned", 8, base, data, 12, 6, entries, base_bytes=8)
+
+    # count 1 patched at index 0, and 64-bit entries out to index 511
+    add("count 1 patched at 0", 4, 5, [3], 56, 8, [0 << 56 | (1 << 56) - 1])
+    data = [rng.getrandbits(8) for _ in range(512)]
+    entries = [255 << 56, 255 << 56, 1 << 56 | (1 << 56) - 1]
+    add("64-bit entries to index 511", 8, 0, data, 56, 8, entries)
+    entries = [(index and 16) << 56 | rng.getrandbits(56) for index in range(31)]
+    add("31 entries of 64 bits", 8, -77, data, 56, 8, entries, signed=True)
+    return cases
+
+
+# counts that end inside a run
+def cut_stream(rng):
+    encoder = rlev2.Encoder(False)
+    encoder.short_repeat(7, 10)
+    encoder.direct([rng.getrandbits(12) for _ in range(40)])
+    encoder.delta([100 + 3 * index for index in range(30)], width=0)
+    encoder.delta([5000 - index * index for index in range(25)])
+    values = [rng.getrandbits(6) for _ in range(60)]
+    values[13] = 1 << 30
+    encoder.patched_base(values, width=6)
+    encoder.short_repeat(300, 4)
+    return encoder
+
+
+@cocotb.test(timeout_time=5, timeout_unit="ms")
+async def test_edge_repeats(dut):
+    env = await orc.make_env(dut, "test_edge_repeats")
+    jobs = [env.job(stream, count, label=label, **fields) for label, stream, count, fields in repeat_cases()]
+    await env.run(jobs)
+    for job in jobs:
+        expect(job)
+    await env.finish()
+
+
+@cocotb.test(timeout_time=5, timeout_unit="ms")
+async def test_edge_run_lengths(dut):
+    env = await orc.make_env(dut, "test_edge_run_lengths")
+    jobs = [env.job(stream, count, label=label, **fields)
+            for label, stream, count, fields in run_length_cases(env.rng)]
+    await env.run(jobs)
+    for job in jobs:
+        expect(job)
+    await env.finish()
+
+
+@cocotb.test(timeout_time=5, timeout_unit="ms")
+async def test_edge_patched(dut):
+    env = await orc.make_env(dut, "test_edge_patched")
+    jobs = [env.job(stream, count, label=label, **fields)
+            for label, stream, count, fields in patched_cases(env.rng)]
+    await env.run(jobs)
+    for job in jobs:
+        expect(job)
+    await env.finish()
+
+
+@cocotb.test(timeout_time=5, timeout_unit="ms")
+async def test_edge_count_cut(dut):
+    env = await orc.make_env(dut, "test_edge_count_cut")
+    encoder = cut_stream(env.rng)
+    stream = bytes(encoder.data)
+    total = len(encoder.values)
+    jobs = []
+    for run in encoder.runs:
+        for count in sorted({run.first + 1, run.first + run.count // 2, run.first + run.count - 1,
+                             run.first + run.count}):
+            jobs.append(env.job(stream, count, width=32, label=f"{run.kind.name} run, count {count} of {total}"))
+
+    # the value at the count is not width-checked, the one before it is
+    wide = rlev2.Encoder(True)
+    wide.direct([1, -2, 3])
+    wide.direct([4, 1 << 20, 5])
+    late = rlev2.Encoder(True)
+    late.direct([1, -2, 3])
+    late.delta([124, 125, 126, 127, 128])
+    checks = ((wide, 4, 8, Err.DEC_COUNT_OVER), (wide, 5, 8, Err.DEC_WIDTH), (wide, 5, 16, Err.DEC_WIDTH),
+              (wide, 6, 16, Err.DEC_WIDTH), (wide, 5, 32, Err.DEC_COUNT_OVER), (wide, 6, 32, Err.NONE),
+              (late, 7, 8, Err.DEC_COUNT_OVER), (late, 8, 8, Err.DEC_WIDTH), (late, 8, 16, Err.NONE))
+    width_jobs = []
+    for source, count, width, code in checks:
+        label = f"{len(source.values)} values, first too wide at {4 if source is wide else 7}, count {count} w{width}"
+        width_jobs.append((env.job(bytes(source.data), count, width=width, signed=True, label=label), code))
+    await env.run(jobs + [job for job, _ in width_jobs])
+    for job in jobs:
+        expect(job, Err.NONE if job.descriptor.count == total else Err.DEC_COUNT_OVER)
+    for job, code in width_jobs:
+        expect(job, code)
+    await env.finish()
+
+
+@cocotb.test(timeout_time=5, timeout_unit="ms")
+async def test_edge_predicate(dut):
+    env = await orc.make_env(dut, "test_edge_predicate")
+    assert env.flt_enable and orc.FILTER_BUILT, "the predicate tests need a build with the filter"
+    rng = env.rng
+    jobs = []
+    for signed in (False, True):
+        kind = "signed" if signed else "unsigned"
+        for width in WIDTHS:
+            low, high = bounds(width, signed)
+            values = [low, high, 0, 5, 1, high - 1, low + 1] + [rng.randint(low, high) for _ in range(30)]
+            encoder = rlev2.Encoder(signed)
+            encoder.direct(values)
+            encoder.short_repeat(5, 7)
+            stream = bytes(encoder.data)
+            count = len(encoder.values)
+
+            # bounds whose low bits name a value in the stream but whose upper bits do not
+            far = [(1 << width) | 5, (1 << 40) + 5, high + 1, (1 << width) - 1, SIGN64 | 5]
+            if signed:
+                far += [low - 1, -(1 << width) + 5, (1 << width) - 1]
+            for bound in far:
+                for op in Op:
+                    jobs.append(env.job(stream, count, width=width, signed=signed, mode=Mode.PRED, op_a=op,
+                                        bound_a=bound, op_b=Op.NE, bound_b=high + 7,
+                                        label=f"w{width} {kind} {op.name} {bound:#x}"))
+
+            # equal bounds, and bounds that cross
+            for bound_a, bound_b in ((5, 5), (high, high), (low, low), (6, 4), (high, low)):
+                for op_a, op_b in ((Op.GE, Op.LE), (Op.GT, Op.LT), (Op.LE, Op.GE), (Op.EQ, Op.EQ)):
+                    jobs.append(env.job(stream, count, width=width, signed=signed, mode=Mode.PRED, op_a=op_a,
+                                        bound_a=bound_a, op_b=op_b, bound_b=bound_b, bmo_enable=True,
+                                        label=f"w{width} {kind} {op_a.name} {bound_a} {op_b.name} {bound_b}"))
+    await env.run(jobs)
+    for job in jobs:
+        expect(job)
+    await env.finish()
+
+
+@cocotb.test(timeout_time=5, timeout_unit="ms")
+async def test_edge_bitmap_capacity(dut):
+    env = await orc.make_env(dut, "test_edge_bitmap_capacity")
+    assert env.flt_enable and orc.FILTER_BUILT, "the bitmap tests need a build with the filter"
+    rng = env.rng
+    jobs = []
+
+    # every bit set and none, counts around a byte, unused bits of the last byte set
+    for count in range(17, 25):
+        data, values = mixed_stream(rng, count, 16)
+        for fill in (0x00, 0xFF):
+            length = (count + 7) // 8
+            for mode in (Mode.BITMAP, Mode.PRED_BITMAP):
+                bitmap_out = env.allocate(128, align=64)
+                env.mem.memory.write(bitmap_out, bytes([0xFF ^ fill]) * 128)
+                jobs.append(env.job(data, count, width=16, mode=mode, bitmap_in=bytes([fill]) * length,
+                                    bmo_addr=bitmap_out, op_a=Op.GE, bound_a=0, op_b=Op.LE, bound_b=MASK64,
+                                    label=f"{mode.name} all {fill:#04x} x{count}"))
+            bitmap_out = env.allocate(128, align=64)
+            env.mem.memory.write(bitmap_out, bytes([0xFF ^ fill]) * 128)
+            jobs.append(env.job(data, count, width=16, mode=Mode.PRED, bmo_enable=True, bmo_addr=bitmap_out,
+                                op_a=Op.LT if fill else Op.GT, bound_a=MASK64 if fill else MASK64,
+                                label=f"PRED {'all' if fill else 'none'} x{count}"))
+
+    # capacity equal to the selected bytes and one byte short
+    for width in WIDTHS:
+        for mode in (Mode.PRED, Mode.BITMAP, Mode.PRED_BITMAP):
+            data, values = mixed_stream(rng, 300, width)
+            ordered = sorted(values)
+            fields = dict(width=width, mode=mode, op_a=Op.GE, bound_a=ordered[100], op_b=Op.LE,
+                          bound_b=ordered[250], bmo_enable=True)
+            bitmap_in = rng.randbytes(38) if mode != Mode.PRED else None
+            probe = env.job(data, 300, bitmap_in=bitmap_in, capacity=300 * width // 8, **fields)
+            exact = model_rows(env, probe) * width // 8
+            for capacity, note in ((exact, "exact"), (exact - 1, "one byte short")):
+                if capacity < 0:
+                    continue
+                jobs.append(env.job(data, 300, bitmap_in=bitmap_in, capacity=capacity, **fields,
+                                    label=f"{mode.name} w{width} capacity {note} ({capacity})"))
+
+    # nothing selected into a capacity of 0
+    data, values = mixed_stream(rng, 500, 32)
+    jobs.append(env.job(data, 500, width=32, capacity=0, mode=Mode.PRED, op_a=Op.LT, bound_a=0,
+                        bmo_enable=True, label="nothing selected, capacity 0"))
+    jobs.append(env.job(data, 500, width=32, capacity=0, mode=Mode.BITMAP, bitmap_in=bytes(63),
+                        label="empty bitmap, capacity 0"))
+    jobs.append(env.job(b"", 0, width=32, capacity=0, mode=Mode.PRED, op_a=Op.GE, bmo_enable=True,
+                        label="predicate count 0 with bitmap-out"))
+    await env.run(jobs)
+    for job in jobs:
+        expect(job, Err.OUT_OVERFLOW if "short" in job.label else Err.NONE)
+    await env.finish()
+
+
+@cocotb.test(timeout_time=5, timeout_unit="ms")
+async def test_edge_stream_ends(dut):
+    env = await orc.make_env(dut, "test_edge_stream_ends")
+    rng = env.rng
+    jobs = []
+    data, values = mixed_stream(rng, 900, 32)
+    count = len(values)
+    size = len(data)
+
+    # codec none ending on a beat, starting on a page's last byte and ending one byte into a page
+    pages = -(-size // PAGE_BYTES) + 1
+    for label, offset in (("ends on a beat", BEAT_BYTES + (-size % BEAT_BYTES)), ("starts at a page end", PAGE_BYTES - 1),
+                          ("ends one byte into a page", pages * PAGE_BYTES + 1 - size)):
+        page = env.allocate((pages + 1) * PAGE_BYTES, align=PAGE_BYTES)
+        jobs.append(env.job(data, count, width=32, stream_addr=page + offset, label=label))
+
+    # zlib framing that ends on a page, and chunks of one byte
+    framed = stored_split(data, list(range(1, 200)))
+    pages = -(-len(framed) // PAGE_BYTES)
+    page = env.allocate(pages * PAGE_BYTES, align=PAGE_BYTES)
+    jobs.append(env.job(framed, count, width=32, codec=CODEC_ZLIB, chunk_limit=size,
+                        stream_addr=page + pages * PAGE_BYTES - len(framed), label="one-byte chunks to a page end"))
+    ones = chunks.frame_stored(data[:300], [1] * 300) + chunks.frame_stored(data[300:], [size - 300])
+    jobs.append(env.job(ones, count, width=32, codec=CODEC_ZLIB, chunk_limit=size - 300,
+                        label="300 one-byte chunks"))
+
+    # stored and compressed chunks at the chunk-size limit; as in the orc writer a chunk that does not
+    # shrink is stored
+    limit = 1000
+    pieces = [data[start:start + limit] for start in range(0, size, limit)]
+    assert len(pieces[0]) == limit
+    for level in (1, 6, 9):
+        plan = []
+        for number, piece in enumerate(pieces):
+            shrinks = len(chunks.deflate(piece, level)) < len(piece)
+            plan.append((len(piece), chunks.ZLIB if shrinks and number % 3 != 1 else chunks.STORED, level))
+        stream = chunks.frame(data, plan)
+        for over in (0, -1):
+            jobs.append(env.job(stream, count, width=32, codec=CODEC_ZLIB, chunk_limit=limit + over,
+                                label=f"chunks of {limit} at level {level}, limit {limit + over}"))
+
+    # a stored Deflate block of exactly the limit, and chunks that inflate to nothing
+    body = chunks.deflate(data[:limit - 5], 0)
+    assert len(body) == limit, f"stored block body of {len(body)} bytes"
+    rest = data[limit - 5:]
+    stream = (chunks.header(len(body), False) + body + chunks.header(0, True)
+              + chunks.frame(rest, [(len(rest[start:start + limit]), chunks.STORED)
+                                    for start in range(0, len(rest), limit)]))
+    jobs.append(env.job(stream, count, width=32, codec=CODEC_ZLIB, chunk_limit=limit,
+                        label="compressed body at the limit"))
+    empty = chunks.deflate(b"")
+    stream = (chunks.header(len(empty), False) + empty + chunks.frame(data, [(size, chunks.ZLIB)])
+              + chunks.header(len(empty), False) + empty)
+    jobs.append(env.job(stream, count, width=32, codec=CODEC_ZLIB, chunk_limit=size + 64,
+                        label="chunks that inflate to nothing"))
+    await env.run(jobs)
+    for job in jobs:
+        if "limit 999" in job.label:
+            assert codes_of(job) & {Err.CHUNK_OVER_LIMIT, Err.INF_OVER_LIMIT}, \
+                f"model gives {job.expected.outcomes} for '{job.label}'"
+        else:
+            expect(job)
+    await env.finish()
+
+
+@cocotb.test(timeout_time=5, timeout_unit="ms")
+async def test_edge_chunk_offsets(dut):
+    env = await orc.make_env(dut, "test_edge_chunk_offsets")
+    jobs = []
+    lead = rlev2.Encoder(False)
+    lead.direct([1, 2, 3, 4, 5])
+    lead.short_repeat(9, 3)
+    start = len(lead.data)
+    lead_count = len(lead.values)
+
+    # a run at fault with its header at a chunk's last byte or behind an empty chunk
+    faults = []
+    wide = rlev2.Encoder(False)
+    wide.direct([1, 2, 300, 4, 5, 6, 7, 8])
+    faults.append(("too wide", bytes(wide.data), lead_count + 8, Err.DEC_WIDTH))
+    faults.append(("count over", bytes(wide.data), lead_count + 1, Err.DEC_COUNT_OVER))
+    faults.append(("cut", bytes(wide.data)[:-2], lead_count + 8, Err.HDR_TRUNCATED))
+    varint = bytes([0xC0, 0x04]) + bytes([0x80] * 10) + bytes([0x01, 0x02, 0x00])
+    faults.append(("varint", varint, lead_count + 5, Err.HDR_VARINT))
+    for name, tail, count, code in faults:
+        data = bytes(lead.data) + tail
+        for cuts, where in (([start + 1], "header at a chunk end"), ([start, start], "behind an empty chunk"),
+                            ([start, start, start + 1], "header byte alone behind an empty chunk"),
+                            ([start - 1, start + 3], "header inside a chunk")):
+            sizes = []
+            previous = 0
+            for cut in cuts + [len(data)]:
+                sizes.append(cut - previous)
+                previous = cut
+            stream = chunks.frame_stored(data, sizes)
+            jobs.append((env.job(stream, count, width=8, codec=CODEC_ZLIB, label=f"{name}, {where}"), code))
+
+    # a short stream with empty chunks after the data
+    data = bytes(lead.data)
+    stream = chunks.frame_stored(data, [len(data) - 2, 2, 0, 0])
+    jobs.append((env.job(stream, lead_count + 1, width=8, codec=CODEC_ZLIB, label="short with empty chunks"),
+                 Err.DEC_COUNT_SHORT))
+    await env.run([job for job, _ in jobs])
+    for job, code in jobs:
+        expect(job, code)
+    await env.finish()
+
+
+@cocotb.test(timeout_time=5, timeout_unit="ms")
+async def test_edge_abort_phases(dut):
+    env = await orc.make_env(dut, "test_edge_abort_phases", irq=orc.IRQ_JOB_ERROR)
+
+    # draining: every output beat sent, no B response yet
+    env.mem.set_latency(read=20, write=3000)
+    data, values = mixed_stream(env.rng, 100, 64)
+    draining = env.job(data, len(values), label="abort while draining")
+    await env.submit(draining)
+    beats = -(-len(draining.expected.output) // BEAT_BYTES)
+
+    async def output_sent():
+        while env.write_beats[WID_OUTPUT] < beats:
+            await ClockCycles(dut.clk, 5)
+    await env.watch(output_sent(), 3000, "output of the draining job")
+    await ClockCycles(dut.clk, 100)
+    assert env.mem.stats["b"] == 0, "a B response came back before the abort"
+    await env.write_ok(orc.ABORT, draining.index)
+    info = await env.read(orc.ABORT_INFO)
+    assert info == 1 | draining.index << 4, f"ABORT_INFO {info:#x} after the abort of a draining job"
+    await env.wait_job(draining)
+    env.check(draining)
+    await env.write_ok(orc.ABORT_INFO, 1)
+    await env.write_ok(orc.IRQ_STATUS, 0x3F)
+
+    # mid-output, then a second abort of the same job
+    env.mem.set_latency(read=20, write=200)
+    data, values = mixed_stream(env.rng, 6000, 64)
+    victim = env.job(data, len(values), label="abort mid-output")
+    data, values = mixed_stream(env.rng, 500, 16)
+    after = env.job(data, len(values), width=16, label="after the mid-output abort")
+    sent = env.write_beats[WID_OUTPUT]
+    await env.submit_all([victim, after])
+
+    async def some_output():
+        while env.write_beats[WID_OUTPUT] < sent + 20:
+            await ClockCycles(dut.clk, 2)
+    await env.watch(some_output(), 20000, "output of the mid-output victim")
+    await env.write_ok(orc.ABORT, victim.index)
+    victim.outcomes = [env.aborted()]
+    assert await env.read(orc.ABORT_INFO) == 0, "abort of an active job flagged as ignored"
+    await env.write_ok(orc.ABORT, victim.index)
+    info = await env.read(orc.ABORT_INFO)
+    assert info == 1 | victim.index << 4, f"ABORT_INFO {info:#x} after a second abort of ring {victim.index}"
+    for job in (victim, after):
+        await env.wait_job(job)
+        env.check(job)
+    await env.write_ok(orc.ABORT_INFO, 1)
+
+    # a bitmap job waiting for the B responses of the job before it
+    if env.flt_enable and orc.FILTER_BUILT:
+        env.mem.set_latency(read=20, write=2500)
+        data, values = mixed_stream(env.rng, 400, 32)
+        writer = env.job(data, len(values), width=32, mode=Mode.PRED, op_a=Op.GE, bound_a=values[3],
+                         bmo_enable=True, label="bitmap writer")
+        waiting = env.job(data, len(values), width=32, mode=Mode.BITMAP, bmi_addr=writer.fields["bmo_addr"],
+                          label="bitmap reader aborted while it waits")
+        await env.submit_all([writer, waiting])
+
+        async def bitmap_sent():
+            while env.write_beats[orc.WID_BITMAP] == 0:
+                await ClockCycles(dut.clk, 5)
+        await env.watch(bitmap_sent(), 5000, "bitmap of the writer")
+        await ClockCycles(dut.clk, 200)
+        assert not waiting.bmi_started, "bitmap-in read before the writer's B responses"
+        await env.write_ok(orc.ABORT, waiting.index)
+        waiting.outcomes = [env.aborted()]
+        assert await env.read(orc.ABORT_INFO) == 0, "abort of a waiting bitmap job flagged as ignored"
+        for job in (writer, waiting):
+            await env.wait_job(job)
+            env.check(job)
+    await env.finish()
+
+
+@cocotb.test(timeout_time=5, timeout_unit="ms")
+async def test_edge_ring_wrap(dut):
+    env = await orc.make_env(dut, "test_edge_ring_wrap", enable=False)
+    rng = env.rng
+    kinds = ("done", "count over", "count short", "codec", "capacity", "cut", "aborted")
+    for round_number in range(3):
+        await env.enable(False)
+        jobs = []
+        for number in range(15):
+            kind = kinds[(number + round_number) % len(kinds)]
+            width = WIDTHS[number % 4]
+            data, values = mixed_stream(rng, rng.choice((1, 9, 70, 600)), width)
+            count = len(values)
+            fields = dict(width=width, label=f"round {round_number} slot {number} {kind}")
+            if kind == "count over":
+                count -= 1
+            elif kind == "count short":
+                count += 3
+            elif kind == "codec":
+                fields["codec"] = 3
+            elif kind == "capacity":
+                fields["capacity"] = count * width // 8 - 1
+            elif kind == "cut":
+                data = data[:-1]
+            jobs.append(env.job(data, count, **fields))
+        await env.submit_all(jobs)
+        for job in jobs:
+            if job.label.endswith("aborted"):
+                await env.write_ok(orc.ABORT, job.index)
+                job.outcomes = [env.aborted()]
+                job.windows = {orc.WID_RECORD: job.windows[orc.WID_RECORD]}
+        assert await env.read(orc.ABORT_INFO) == 0, "abort of a queued slot flagged as ignored"
+        await env.enable()
+        for job in jobs:
+            await env.wait_job(job)
+            env.check(job)
+        await env.finish()
