@@ -1,3 +1,5 @@
+from dataclasses import replace
+
 import cocotb
 from cocotb.triggers import ClockCycles
 from orcmodel import Err, Mode, Op, chunks, rlev2
@@ -30,11 +32,10 @@ def narrowest(values, signed):
     return 64
 
 
-def model_rows(env, job):
-    expected = orcmodel.run_job(job.descriptor, env.mem.memory.read, inf_enable=bool(env.inf_enable),
-                                flt_enable=bool(env.flt_enable), filter_built=job.filter_built,
-                                pb_built=orc.PB_BUILT)
-    return expected.rows
+def model_expected(env, job, **changes):
+    return orcmodel.run_job(replace(job.descriptor, **changes), env.mem.memory.read,
+                            inf_enable=bool(env.inf_enable), flt_enable=bool(env.flt_enable),
+                            filter_built=job.filter_built, pb_built=orc.PB_BUILT)
 
 
 # short repeats
@@ -326,12 +327,23 @@ async def test_edge_bitmap_capacity(dut):
                           bound_b=ordered[250], bmo_enable=True)
             bitmap_in = rng.randbytes(38) if mode != Mode.PRED else None
             probe = env.job(data, 300, bitmap_in=bitmap_in, capacity=300 * width // 8, **fields)
-            exact = model_rows(env, probe) * width // 8
+            exact = model_expected(env, probe).rows * width // 8
             for capacity, note in ((exact, "exact"), (exact - 1, "one byte short")):
                 if capacity < 0:
                     continue
                 jobs.append(env.job(data, 300, bitmap_in=bitmap_in, capacity=capacity, **fields,
                                     label=f"{mode.name} w{width} capacity {note} ({capacity})"))
+
+    # bitmap and output windows across a 4 KiB page boundary
+    for count in (1000, 1001, 8 * 64 + 3):
+        data, values = mixed_stream(rng, count, 64)
+        length = (count + 7) // 8
+        bitmap_in = env.allocate(2 * PAGE_BYTES, align=PAGE_BYTES) + PAGE_BYTES - 64
+        bitmap_out = env.allocate(2 * PAGE_BYTES, align=PAGE_BYTES) + PAGE_BYTES - 64
+        output = env.allocate(count * 8 + 2 * PAGE_BYTES, align=PAGE_BYTES) + PAGE_BYTES - 128
+        jobs.append(env.job(data, count, mode=Mode.PRED_BITMAP, bitmap_in=rng.randbytes(length), bmi_addr=bitmap_in,
+                            bmo_addr=bitmap_out, out_addr=output, op_a=Op.NE, bound_a=values[5],
+                            op_b=Op.NE, bound_b=values[6], label=f"bitmaps across a page x{count}"))
 
     # nothing selected into a capacity of 0
     data, values = mixed_stream(rng, 500, 32)
@@ -341,8 +353,15 @@ async def test_edge_bitmap_capacity(dut):
                         label="empty bitmap, capacity 0"))
     jobs.append(env.job(b"", 0, width=32, capacity=0, mode=Mode.PRED, op_a=Op.GE, bmo_enable=True,
                         label="predicate count 0 with bitmap-out"))
-    await env.run(jobs)
     for job in jobs:
+        await env.submit(job)
+        if "short" in job.label and job.expected.bitmap is not None:
+            # the model keeps only the whole bytes of an ended job's bitmap, but every bitmap byte is a
+            # correct result here because overflow stops the output only
+            job.expected.bitmap = model_expected(env, job, out_cap=1 << 20).bitmap
+    for job in jobs:
+        await env.wait_job(job)
+        env.check(job)
         expect(job, Err.OUT_OVERFLOW if "short" in job.label else Err.NONE)
     await env.finish()
 
