@@ -585,3 +585,98 @@ async def test_edge_ring_wrap(dut):
             await env.wait_job(job)
             env.check(job)
         await env.finish()
+
+
+@cocotb.test(timeout_time=5, timeout_unit="ms")
+async def test_edge_window_sums(dut):
+    env = await orc.make_env(dut, "test_edge_window_sums")
+    filtered = env.flt_enable and orc.FILTER_BUILT
+    top = 1 << 40
+    data, values = mixed_stream(env.rng, 40, 32)
+    count = len(values)
+    plans = []
+
+    def add(label, stream=data, **fields):
+        fields.setdefault("width", 32)
+        fields.setdefault("count", count)
+        plans.append((label, stream, fields))
+
+    # window ends one byte either side of 2^40, with lengths whose sums carry out of 32 bits
+    add("stream to 2^40", stream_addr=top - len(data))
+    add("stream one past 2^40", stream_addr=top - len(data) + 1)
+    add("length 2^32 - 1 one past 2^40", stream_addr=top - 0xFFFF_FFFF + 1, stream_len=0xFFFF_FFFF)
+    add("capacity carrying out of the low word", out_addr=top - (1 << 32) - 64, capacity=256)
+    add("capacity to 2^40 from a carry", out_addr=top - 0x1_0000, capacity=0x1_0000)
+    add("capacity one past 2^40 from a carry", out_addr=top - 0x1_0000, capacity=0x1_0001)
+    add("capacity 2^32 - 1 past 2^40", out_addr=top - (1 << 32) + 64, capacity=0xFFFF_FFFF)
+    add("capacity to 2^40", out_addr=top - 192, capacity=192)
+    add("capacity one past 2^40", out_addr=top - 192, capacity=193)
+    if filtered:
+        for rows in (0xFFFF_FFFF, 0xFFFF_FFF9, 0xFFFF_FFF8, 0xFFFF_FFF1):
+            length = (rows + 7) // 8
+            place = top - (length + 63) // 64 * 64 + 64
+            add(f"bitmap-in of count {rows:#x}", count=rows, capacity=0, mode=Mode.BITMAP, bmi_addr=place)
+            add(f"bitmap-out of count {rows:#x}", count=rows, capacity=0, mode=Mode.PRED, bmo_enable=True,
+                bmo_addr=place, op_a=Op.GE, bound_a=0, op_b=Op.GE, bound_b=0)
+            add(f"both bitmaps of count {rows:#x}", count=rows, capacity=0, mode=Mode.PRED_BITMAP,
+                bmi_addr=top - 64, bmo_addr=place, op_a=Op.GE, bound_a=0, op_b=Op.GE, bound_b=0)
+        for rows in (512, 513):
+            big, big_values = mixed_stream(env.rng, rows, 16)
+            add(f"bitmap-in of {rows} rows at 2^40 - 64", big, width=16, count=rows, mode=Mode.BITMAP,
+                bmi_addr=top - 64, bitmap_in=env.rng.randbytes(64))
+            add(f"bitmap-out of {rows} rows at 2^40 - 64", big, width=16, count=rows, mode=Mode.PRED,
+                bmo_enable=True, bmo_addr=top - 64, op_a=Op.NE, bound_a=big_values[0], op_b=Op.GE, bound_b=0)
+
+    # one at a time, because the jobs share the top of the address space
+    jobs = []
+    for label, stream, fields in plans:
+        job = env.job(stream, label=label, **fields)
+        await env.run([job])
+        jobs.append(job)
+    for job in jobs:
+        window = "past" in job.label or "513" in job.label or (job.descriptor.count > 1 << 31)
+        expect(job, Err.DESC_WINDOW if window else Err.NONE)
+    await env.finish()
+
+
+def framed(rng, data):
+    # stored chunks of random sizes, or compressed and stored chunks as the orc writer makes them
+    if rng.random() < 0.5:
+        sizes = []
+        left = len(data)
+        while left:
+            size = min(left, rng.choice((1, 2, 3, 5, 64, 200, 1000)))
+            sizes.append(size)
+            left -= size
+        return chunks.frame_stored(data, sizes)
+    plan = []
+    position = 0
+    while position < len(data):
+        size = min(len(data) - position, rng.choice((7, 100, 700, 3000)))
+        piece = data[position:position + size]
+        shrinks = len(chunks.deflate(piece)) < len(piece)
+        plan.append((size, chunks.ZLIB if shrinks else chunks.STORED))
+        position += size
+    return chunks.frame(data, plan)
+
+
+@cocotb.test(timeout_time=10, timeout_unit="ms")
+async def test_edge_noisy(dut):
+    env = await orc.make_env(dut, "test_edge_noisy")
+    rng = env.rng
+    env.mem.set_latency(read=40, read_jitter=120, write=40, write_jitter=200)
+    env.mem.set_stall(ar=0.3, r=0.3, aw=0.3, w=0.3, b=0.3)
+    env.mem.read_interleave = True
+    cases = repeat_cases() + run_length_cases(rng) + patched_cases(rng)
+    encoder = cut_stream(rng)
+    cases.append(("cut stream", bytes(encoder.data), len(encoder.values), {}))
+    jobs = []
+    for label, stream, count, fields in cases:
+        jobs.append(env.job(stream, count, label=f"{label}, codec none", **fields))
+        jobs.append(env.job(framed(rng, stream), count, codec=CODEC_ZLIB, label=f"{label}, zlib", **fields))
+    order = list(jobs)
+    rng.shuffle(order)
+    await env.run(order)
+    for job in jobs:
+        expect(job)
+    await env.finish()
