@@ -680,3 +680,102 @@ async def test_edge_noisy(dut):
     for job in jobs:
         expect(job)
     await env.finish()
+
+
+@cocotb.test(timeout_time=5, timeout_unit="ms")
+async def test_edge_trailing(dut):
+    env = await orc.make_env(dut, "test_edge_trailing")
+    rng = env.rng
+    encoder = rlev2.Encoder(False)
+    encoder.direct([rng.getrandbits(10) for _ in range(20)])
+    encoder.short_repeat(77, 5)
+    data = bytes(encoder.data)
+    count = len(encoder.values)
+    cases = []
+
+    # the count is reached exactly, then the stream goes on
+    tails = (("a direct header cut after one byte", bytes([0x42])),
+             ("a direct header without its values", bytes([0x42, 0x03])),
+             ("a short repeat without its value", bytes([0x38])),
+             ("a delta run cut in its base varint", bytes([0xC0, 0x04, 0x80, 0x80])),
+             ("a varint over ten bytes", bytes([0xC0, 0x04]) + bytes([0x80] * 10) + bytes([0x01, 0x02])),
+             ("a patched-base header cut short", bytes([0x8E, 0x04, 0x2B])),
+             ("a whole run", bytes([0x00, 0x05])))
+    for label, tail in tails:
+        cases.append((f"count reached, then {label}", data + tail, {}))
+        cases.append((f"count reached, then {label}, zlib", stored_split(data + tail, [len(data)]),
+                      dict(codec=CODEC_ZLIB)))
+    framed_data = chunks.frame_stored(data, [len(data)])
+    cases.append(("count reached, then empty chunks", framed_data + chunks.header(0, True) * 3,
+                  dict(codec=CODEC_ZLIB)))
+    cases.append(("count reached, then two bytes of a chunk header", framed_data + bytes([0x03, 0x00]),
+                  dict(codec=CODEC_ZLIB)))
+    cases.append(("count reached, then a chunk over the limit", framed_data + chunks.header(len(data) + 1, True)
+                  + bytes(len(data) + 1), dict(codec=CODEC_ZLIB, chunk_limit=len(data))))
+    cases.append(("count reached, then a chunk past the end", framed_data + chunks.header(9, True) + bytes(8),
+                  dict(codec=CODEC_ZLIB)))
+    empty = chunks.deflate(b"")
+    cases.append(("count reached, then a compressed chunk of nothing",
+                  framed_data + chunks.header(len(empty), False) + empty, dict(codec=CODEC_ZLIB)))
+    cases.append(("count reached, then a bad compressed chunk", framed_data + chunks.header(2, False) + b"\xff\xff",
+                  dict(codec=CODEC_ZLIB)))
+    jobs = [env.job(stream, count, width=16, label=label, **fields) for label, stream, fields in cases]
+
+    # the count ends at a patched index
+    values = [rng.getrandbits(6) for _ in range(60)]
+    values[13] = 1 << 30
+    values[40] = 1 << 29
+    patched = rlev2.Encoder(False)
+    patched.direct([1, 2, 3])
+    patched.patched_base(values, width=6)
+    stream = bytes(patched.data)
+    for count, width in ((16, 16), (17, 16), (16, 32), (43, 32), (44, 32), (63, 32)):
+        jobs.append(env.job(stream, count, width=width, label=f"patched index 13 and 40, count {count} w{width}"))
+    await env.run(jobs)
+    for job in jobs[:len(cases)]:
+        assert job.expected.status == orc.STATUS_ERROR or "whole run" not in job.label, \
+            f"model gives {job.expected.outcomes} for '{job.label}'"
+    await env.finish()
+
+
+@cocotb.test(timeout_time=10, timeout_unit="ms")
+async def test_edge_tiny_jobs(dut):
+    env = await orc.make_env(dut, "test_edge_tiny_jobs")
+    rng = env.rng
+    filtered = env.flt_enable and orc.FILTER_BUILT
+    env.mem.set_latency(read=10, read_jitter=60, write=10, write_jitter=300)
+    env.mem.set_stall(aw=0.2, w=0.2, b=0.4)
+
+    one = rlev2.Encoder(False)
+    one.direct([200])
+    three = rlev2.Encoder(False)
+    three.short_repeat(5, 3)
+    makers = [
+        lambda: env.job(b"", 0, label="empty"),
+        lambda: env.job(b"", 0, codec=CODEC_ZLIB, label="empty zlib"),
+        lambda: env.job(chunks.header(0, True) * 2, 0, codec=CODEC_ZLIB, label="empty chunks"),
+        lambda: env.job(bytes(one.data), 1, width=8, label="one value"),
+        lambda: env.job(stored_split(bytes(one.data), [1]), 1, width=8, codec=CODEC_ZLIB, label="one value zlib"),
+        lambda: env.job(bytes(three.data), 3, width=16, label="three values"),
+        lambda: env.job(bytes(three.data), 2, width=16, label="count over"),
+        lambda: env.job(b"", 2, width=16, label="count short"),
+        lambda: env.job(bytes(three.data), 3, width=16, capacity=5, label="capacity short"),
+        lambda: env.job(bytes(three.data), 3, codec=2, label="codec 2"),
+        lambda: env.job(bytes(three.data), 3, codec=CODEC_ZLIB, chunk_limit=0, label="chunk limit 0"),
+        lambda: env.job(bytes(three.data), 3, mode=5, label="mode 5"),
+        lambda: env.job(bytes(one.data)[:1], 1, width=8, label="cut header"),
+    ]
+    if filtered:
+        makers += [
+            lambda: env.job(bytes(one.data), 1, width=8, mode=Mode.PRED, op_a=Op.EQ, bound_a=200, bmo_enable=True,
+                            label="one value predicate"),
+            lambda: env.job(bytes(three.data), 3, width=32, mode=Mode.BITMAP, bitmap_in=bytes([0xFA]),
+                            label="three values bitmap"),
+            lambda: env.job(bytes(three.data), 3, width=32, mode=Mode.PRED_BITMAP, bitmap_in=bytes([0xFF]),
+                            op_a=Op.GE, bound_a=5, label="three values predicate and bitmap"),
+            lambda: env.job(bytes(three.data), 3, width=32, mode=Mode.PRED, op_a=6, label="operator 6"),
+            lambda: env.job(b"", 0, width=32, mode=Mode.PRED_BITMAP, op_a=Op.GE, label="empty predicate and bitmap"),
+        ]
+    jobs = [rng.choice(makers)() for _ in range(160)]
+    await env.run(jobs)
+    await env.finish()
