@@ -167,6 +167,9 @@ def patched_cases(rng):
 
     # count 1 patched at index 0, and 64-bit entries out to index 511
     add("count 1 patched at 0", 4, 5, [3], 56, 8, [0 << 56 | (1 << 56) - 1])
+    add("patch and gap widths of 1", 3, 9, [rng.getrandbits(3) for _ in range(40)], 1, 1,
+        [1] + [1 << 1 | 1] * 20 + [1 << 1] * 10)
+    add("patches of zero", 6, 100, [rng.getrandbits(6) for _ in range(50)], 4, 3, [0, 5 << 4, 3 << 4 | 9, 7 << 4])
     data = [rng.getrandbits(8) for _ in range(512)]
     entries = [255 << 56, 255 << 56, 1 << 56 | (1 << 56) - 1]
     add("64-bit entries to index 511", 8, 0, data, 56, 8, entries)
@@ -778,4 +781,35 @@ async def test_edge_tiny_jobs(dut):
         ]
     jobs = [rng.choice(makers)() for _ in range(160)]
     await env.run(jobs)
+    await env.finish()
+
+
+@cocotb.test(timeout_time=5, timeout_unit="ms")
+async def test_edge_carry(dut):
+    env = await orc.make_env(dut, "test_edge_carry")
+    filtered = env.flt_enable and orc.FILTER_BUILT
+    rng = env.rng
+    jobs = []
+    for number, (width, codec) in enumerate(((64, None), (8, CODEC_ZLIB), (32, None), (16, CODEC_ZLIB))):
+        # every window of the job crosses a multiple of 2^32, each at its own one
+        base = (2 + 12 * number) << 32
+        data, values = mixed_stream(rng, 1500, width)
+        count = len(values)
+        stream = data if codec is None else framed(rng, data)
+        fields = dict(width=width, stream_addr=base - 37 - 64 * number, out_addr=(base + (2 << 32)) - 128 * (number + 1),
+                      record_addr=(base + (10 << 32)) - 64)
+        if codec is not None:
+            fields.update(codec=codec)
+        if filtered and number % 2:
+            fields.update(mode=Mode.PRED_BITMAP, bmi_addr=(base + (4 << 32)) - 64, bmo_addr=(base + (6 << 32)) - 128,
+                          bitmap_in=rng.randbytes((count + 7) // 8), op_a=Op.NE, bound_a=values[1], op_b=Op.GE,
+                          bound_b=0)
+        elif filtered:
+            fields.update(mode=Mode.PRED, bmo_enable=True, bmo_addr=(base + (6 << 32)) - 64, op_a=Op.NE,
+                          bound_a=values[2], op_b=Op.GE, bound_b=0)
+        jobs.append(env.job(stream, count, label=f"windows across a 2^32 multiple, w{width} "
+                                                 f"{'zlib' if codec else 'none'}", **fields))
+    await env.run(jobs)
+    for job in jobs:
+        expect(job)
     await env.finish()
