@@ -813,3 +813,48 @@ async def test_edge_carry(dut):
     for job in jobs:
         expect(job)
     await env.finish()
+
+
+def pattern_bitmap(count, period, taken, shift=0):
+    flags = [(row + shift) % period < taken for row in range(count)]
+    out = bytearray((count + 7) // 8)
+    for row, flag in enumerate(flags):
+        if flag:
+            out[row >> 3] |= 1 << (row & 7)
+    return bytes(out)
+
+
+@cocotb.test(timeout_time=10, timeout_unit="ms")
+async def test_edge_select_patterns(dut):
+    env = await orc.make_env(dut, "test_edge_select_patterns")
+    assert env.flt_enable and orc.FILTER_BUILT, "the selection tests need a build with the filter"
+    rng = env.rng
+    env.mem.set_latency(read=20, read_jitter=40, write=20, write_jitter=80)
+    env.mem.set_stall(aw=0.2, w=0.2, b=0.2)
+    jobs = []
+    count = 1500
+
+    # periodic selections around the values of a beat at each width
+    for width in WIDTHS:
+        per_beat = BEAT_BYTES * 8 // width
+        data, values = mixed_stream(rng, count, width)
+        patterns = {(1, 1), (2, 1), (per_beat, per_beat - 1), (per_beat + 1, per_beat), (per_beat + 1, 1),
+                    (2 * per_beat + 3, per_beat + 1), (7, 3), (13, 12), (97, 64)}
+        for period, taken in sorted(patterns):
+            bitmap = pattern_bitmap(count, period, taken, rng.randrange(period))
+            jobs.append(env.job(data, count, width=width, mode=Mode.BITMAP, bitmap_in=bitmap,
+                                label=f"w{width} {taken} of every {period}"))
+
+        # short repeats select many values a cycle
+        encoder = rlev2.Encoder(False)
+        while len(encoder.values) < count:
+            encoder.short_repeat(rng.getrandbits(min(width, 16)), min(10, max(3, count - len(encoder.values))))
+        rows = len(encoder.values)
+        for period, taken in ((3, 1), (per_beat + 1, per_beat), (10, 9)):
+            jobs.append(env.job(bytes(encoder.data), rows, width=width, mode=Mode.PRED_BITMAP,
+                                bitmap_in=pattern_bitmap(rows, period, taken), op_a=Op.GE, bound_a=0, op_b=Op.LE,
+                                bound_b=MASK64, bmo_enable=True, label=f"w{width} repeats, {taken} of every {period}"))
+    await env.run(jobs)
+    for job in jobs:
+        expect(job)
+    await env.finish()
