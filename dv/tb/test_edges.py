@@ -858,3 +858,57 @@ async def test_edge_select_patterns(dut):
     for job in jobs:
         expect(job)
     await env.finish()
+
+
+@cocotb.test(timeout_time=5, timeout_unit="ms")
+async def test_edge_abort_writer(dut):
+    env = await orc.make_env(dut, "test_edge_abort_writer", irq=orc.IRQ_IDLE)
+    assert env.flt_enable and orc.FILTER_BUILT, "the bitmap tests need a build with the filter"
+    rng = env.rng
+    env.mem.set_latency(read=20, write=1500, write_jitter=500)
+
+    def pair(label):
+        data, values = mixed_stream(rng, 3000, 64)
+        writer = env.job(data, len(values), mode=Mode.PRED, op_a=Op.NE, bound_a=values[0], op_b=Op.GE,
+                         bound_b=0, bmo_enable=True, label=f"{label} writer")
+        data, values = mixed_stream(rng, 500, 32)
+        reader = env.job(data, len(values), width=32, mode=Mode.BITMAP, label=f"{label} reader")
+        return writer, reader
+
+    async def output_from(count):
+        while env.write_beats[WID_OUTPUT] < count:
+            await ClockCycles(dut.clk, 2)
+
+    # the writer is killed with bursts in flight, the reader behind it waits for their B responses
+    writer, reader = pair("abort-one")
+    sent = env.write_beats[WID_OUTPUT]
+    await env.submit_all([writer, reader])
+    await env.watch(output_from(sent + 30), 20000, "output of the writer")
+    await env.write_ok(orc.ABORT, writer.index)
+    writer.outcomes = [env.aborted()]
+    for job in (writer, reader):
+        await env.wait_job(job)
+        env.check(job)
+    await env.wait_idle()
+
+    # abort-all with the reader waiting, then a job handed over afterwards
+    writer, reader = pair("abort-all")
+    sent = env.write_beats[WID_OUTPUT]
+    await env.submit_all([writer, reader])
+    await env.watch(output_from(sent + 30), 20000, "output of the writer")
+    assert not reader.bmi_started, "bitmap-in read before the writer's B responses"
+    await env.write_ok(orc.ABORT, orc.ABORT_ALL)
+    writer.outcomes = [env.aborted()]
+    reader.outcomes = [env.aborted()]
+    data, values = mixed_stream(rng, 300, 16)
+    late = env.job(data, len(values), width=16, label="handed over after abort-all")
+    await env.submit(late)
+    for job in (writer, reader):
+        await env.wait_job(job)
+        env.check(job)
+    await env.wait_idle()
+    assert await env.read(orc.IRQ_STATUS) & orc.IRQ_IDLE, "no IDLE interrupt after abort-all"
+    await env.enable()
+    await env.wait_job(late)
+    env.check(late)
+    await env.finish()
