@@ -912,3 +912,35 @@ async def test_edge_abort_writer(dut):
     await env.wait_job(late)
     env.check(late)
     await env.finish()
+
+
+@cocotb.test(timeout_time=5, timeout_unit="ms")
+async def test_edge_idle_marked(dut):
+    env = await orc.make_env(dut, "test_edge_idle_marked", enable=False)
+    rng = env.rng
+    jobs = []
+    for index in range(4):
+        data, values = mixed_stream(rng, 200, 32)
+        jobs.append(env.job(data, len(values), width=32, label=f"queued {index}"))
+    await env.submit_all(jobs)
+    await ClockCycles(dut.clk, 50)
+
+    # slots handed over but not fetched use no job slot
+    status = await env.read(orc.STATUS)
+    assert status == 1, f"STATUS {status:#x} with four slots handed over and ENABLE clear"
+
+    # a marked slot behind an unmarked one cannot be retired yet, so the block is not idle
+    await env.write_ok(orc.ABORT, jobs[2].index)
+    jobs[2].outcomes = [env.aborted()]
+    jobs[2].windows = {orc.WID_RECORD: jobs[2].windows[orc.WID_RECORD]}
+    await ClockCycles(dut.clk, 50)
+    seen = [await env.read(address) for address in (orc.STATUS, orc.RING_HEAD, orc.RING_DONE)]
+    assert seen[1:] == [0, 0], f"RING_HEAD and RING_DONE {seen[1:]} with ENABLE clear"
+    assert seen[0] & 1 == 0, f"STATUS {seen[0]:#x} reads idle while ring slot {jobs[2].index} is marked"
+    assert await env.read(orc.ABORT_INFO) == 0, "abort of a queued slot flagged as ignored"
+
+    await env.enable()
+    for job in jobs:
+        await env.wait_job(job)
+        env.check(job)
+    await env.finish()
