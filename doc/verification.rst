@@ -140,6 +140,35 @@ Test plan
    * - Edge ring (``test_edge_ring_wrap``)
      - three rounds of 15 queued jobs across the ring wrap, mixing done, count over and
        short, undefined codec, capacity short, cut streams and aborts of queued slots
+   * - Edge windows (``test_edge_window_sums``)
+     - stream and output windows ending at 2^40 and one byte past it, lengths and capacities
+       whose sums carry out of the low address word, bitmap windows of counts near 2^32
+       whose byte length needs 30 bits, bitmaps of 512 and 513 rows at 2^40 - 64
+   * - Edge windows (``test_edge_carry``)
+     - stream, output and both bitmap windows across a multiple of 2^32, codec none and zlib
+   * - Edge noise (``test_edge_noisy``)
+     - the runs of the three edge-run tests and the count tests, codec none and zlib, shuffled,
+       under random latency, interleaved read data and stalls on every channel
+   * - Edge ends (``test_edge_trailing``)
+     - the count reached exactly, then a cut run, a varint over ten bytes, a whole run, empty
+       chunks, a cut chunk header, a chunk over the limit or past the end, a compressed chunk
+       of nothing or a bad compressed chunk; a count ending at a patched index
+   * - Edge jobs (``test_edge_tiny_jobs``)
+     - 160 jobs of zero to three values, rejected descriptors and bitmap modes drawn at random,
+       under random write latency and stalls
+   * - Edge selection (``test_edge_select_patterns``)
+     - bitmap-in patterns that select a beat's worth of values less or more than one at each
+       output width, over direct runs and over short repeats
+   * - Edge aborts (``test_edge_abort_writer``)
+     - abort of a bitmap writer with its output bursts in flight and a bitmap reader waiting
+       behind it, then abort-all in the same state and a job handed over afterwards
+   * - Edge status (``test_edge_idle_marked``)
+     - ``STATUS`` with four slots handed over while ``ENABLE`` is 0, then with the third of
+       them marked by an abort
+   * - Edge inflate (``test_edge_inflate_codes``)
+     - hand-made fixed-code Deflate with every length and distance code, distances up to
+       32,768, stored blocks of 0 to 40 bytes between the fixed-code blocks, alone, behind a
+       stored chunk and twice in a row, and with a chunk-size limit one byte short
    * - Later releases
      - patched base with fillers, non-increasing patch indices and 35- to 40-bit patch
        entries at 32-bit output; the filter modes with operators at the bounds, chained

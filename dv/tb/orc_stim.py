@@ -160,3 +160,91 @@ def column_stream(rng, size, signed=False):
         _, values = column(rng, rng.choice(kinds), rng.randrange(wanted // 2, wanted + 1))
         encoder.auto(values)
     return bytes(encoder.data), list(encoder.values)
+
+
+# Deflate blocks built token by token, for matches that zlib's own compressor never makes
+# (distances past 32,506, a stored block between Huffman blocks)
+LENGTH_BASE = (3, 4, 5, 6, 7, 8, 9, 10, 11, 13, 15, 17, 19, 23, 27, 31, 35, 43, 51, 59, 67, 83, 99, 115, 131, 163,
+               195, 227, 258)
+LENGTH_EXTRA = (0,) * 8 + (1,) * 4 + (2,) * 4 + (3,) * 4 + (4,) * 4 + (5,) * 4 + (0,)
+DISTANCE_BASE = (1, 2, 3, 4, 5, 7, 9, 13, 17, 25, 33, 49, 65, 97, 129, 193, 257, 385, 513, 769, 1025, 1537, 2049,
+                 3073, 4097, 6145, 8193, 12289, 16385, 24577)
+DISTANCE_EXTRA = (0, 0, 0, 0, 1, 1, 2, 2, 3, 3, 4, 4, 5, 5, 6, 6, 7, 7, 8, 8, 9, 9, 10, 10, 11, 11, 12, 12, 13, 13)
+
+
+class BitWriter:
+    def __init__(self):
+        self.out = bytearray()
+        self.acc = 0
+        self.bits = 0
+
+    def put(self, value, count):
+        # least significant bit first
+        self.acc |= value << self.bits
+        self.bits += count
+        while self.bits >= 8:
+            self.out.append(self.acc & 0xFF)
+            self.acc >>= 8
+            self.bits -= 8
+
+    def code(self, value, count):
+        # Huffman codes go most significant bit first
+        for shift in range(count - 1, -1, -1):
+            self.put(value >> shift & 1, 1)
+
+    def align(self):
+        if self.bits:
+            self.put(0, 8 - self.bits)
+
+    def data(self):
+        self.align()
+        return bytes(self.out)
+
+
+def _fixed_symbol(writer, symbol):
+    if symbol < 144:
+        writer.code(0x30 + symbol, 8)
+    elif symbol < 256:
+        writer.code(0x190 + symbol - 144, 9)
+    elif symbol < 280:
+        writer.code(symbol - 256, 7)
+    else:
+        writer.code(0xC0 + symbol - 280, 8)
+
+
+def _find(bases, value):
+    code = max(index for index, base in enumerate(bases) if base <= value)
+    return code, value - bases[code]
+
+
+def fixed_deflate(blocks):
+    # blocks of ("fixed", tokens) or ("stored", bytes); a token is a byte value or (length, distance)
+    writer = BitWriter()
+    for number, (kind, body) in enumerate(blocks):
+        final = 1 if number == len(blocks) - 1 else 0
+        if kind == "stored":
+            writer.put(final, 1)
+            writer.put(0, 2)
+            writer.align()
+            writer.put(len(body), 16)
+            writer.put(len(body) ^ 0xFFFF, 16)
+            for byte in body:
+                writer.put(byte, 8)
+            continue
+        writer.put(final, 1)
+        writer.put(1, 2)
+        for token in body:
+            if isinstance(token, int):
+                _fixed_symbol(writer, token)
+                continue
+            length, distance = token
+            code, extra = _find(LENGTH_BASE, length)
+            if length == 258:
+                code, extra = 28, 0
+            _fixed_symbol(writer, 257 + code)
+            writer.put(extra, LENGTH_EXTRA[code])
+            code, extra = _find(DISTANCE_BASE, distance)
+            writer.code(code, 5)
+            writer.put(extra, DISTANCE_EXTRA[code])
+        _fixed_symbol(writer, 256)
+    return writer.data()

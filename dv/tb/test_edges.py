@@ -1,3 +1,4 @@
+import zlib
 from dataclasses import replace
 
 import cocotb
@@ -8,7 +9,8 @@ from orcmodel import model as orcmodel
 import orc_env as orc
 from orc_env import CODEC_ZLIB, WID_OUTPUT
 from orc_mem import BEAT_BYTES, PAGE_BYTES
-from orc_stim import bounds, mixed_stream, stored_split
+from orc_stim import (DISTANCE_BASE, DISTANCE_EXTRA, LENGTH_BASE, LENGTH_EXTRA, bounds, fixed_deflate, mixed_stream,
+                      stored_split)
 
 MASK64 = (1 << 64) - 1
 SIGN64 = 1 << 63
@@ -943,4 +945,72 @@ async def test_edge_idle_marked(dut):
     for job in jobs:
         await env.wait_job(job)
         env.check(job)
+    await env.finish()
+
+
+def every_code_chunk(rng, runs):
+    # direct runs of 512 bytes at width 8, whose bodies are made of matches at every length and distance
+    # code, up to 32,768 back, with stored blocks between fixed-code blocks
+    lengths = sorted({base + extra for base, bits in zip(LENGTH_BASE, LENGTH_EXTRA)
+                      for extra in (0, (1 << bits) - 1)} | {258})
+    distances = sorted({base + extra for base, bits in zip(DISTANCE_BASE, DISTANCE_EXTRA)
+                        for extra in (0, (1 << bits) - 1)})
+    header = (1 << 14 | rlev2.code_of(8) << 9 | 511).to_bytes(2, "big")
+    out = bytearray()
+    blocks = []
+    tokens = []
+    for _ in range(runs):
+        tokens += list(header)
+        out += header
+        left = 512
+        while left:
+            choice = rng.random()
+            if choice < 0.03:
+                size = min(left, rng.choice((0, 1, 5, 40)))
+                piece = rng.randbytes(size)
+                blocks.append(("fixed", tokens))
+                blocks.append(("stored", piece))
+                tokens = []
+                out += piece
+                left -= size
+            elif choice < 0.6 and len(out) >= 3 and left >= 3:
+                length = rng.choice([value for value in lengths if value <= left])
+                distance = rng.choice([value for value in distances if value <= len(out)] + [len(out)] * 2)
+                distance = min(distance, 32768)
+                tokens.append((length, distance))
+                for _ in range(length):
+                    out.append(out[-distance])
+                left -= length
+            else:
+                byte = rng.getrandbits(8)
+                tokens.append(byte)
+                out.append(byte)
+                left -= 1
+    blocks.append(("fixed", tokens))
+    body = fixed_deflate(blocks)
+    assert zlib.decompressobj(-15).decompress(body) == bytes(out), "hand-made Deflate differs from zlib"
+    return body, len(out)
+
+
+@cocotb.test(timeout_time=10, timeout_unit="ms")
+async def test_edge_inflate_codes(dut):
+    env = await orc.make_env(dut, "test_edge_inflate_codes")
+    rng = env.rng
+    jobs = []
+    for runs in (8, 70):
+        body, size = every_code_chunk(rng, runs)
+        chunk = chunks.header(len(body), False) + body
+        count = 512 * runs
+        jobs.append(env.job(chunk, count, width=8, codec=CODEC_ZLIB, chunk_limit=size,
+                            label=f"every length and distance code, {size} bytes"))
+        lead = rlev2.Encoder(False)
+        lead.direct(list(range(100)))
+        stream = chunks.frame_stored(bytes(lead.data), [len(lead.data)]) + chunk + chunk
+        jobs.append(env.job(stream, count * 2 + 100, width=8, codec=CODEC_ZLIB, chunk_limit=size,
+                            label=f"every code behind a stored chunk and itself, {size} bytes"))
+        jobs.append(env.job(chunk, count, width=8, codec=CODEC_ZLIB, chunk_limit=size - 1,
+                            label=f"every code, limit one short of {size} bytes"))
+    await env.run(jobs)
+    for job in jobs:
+        expect(job, Err.INF_OVER_LIMIT if "short" in job.label else Err.NONE)
     await env.finish()
