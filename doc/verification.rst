@@ -169,6 +169,13 @@ Test plan
      - hand-made fixed-code Deflate with every length and distance code, distances up to
        32,768, stored blocks of 0 to 40 bytes between the fixed-code blocks, alone, behind a
        stored chunk and twice in a row, and with a chunk-size limit one byte short
+   * - Edge inflate (``test_edge_inflate_strategies``)
+     - zlib's default, filtered, Huffman-only, RLE and fixed strategies at levels 1 and 9 on
+       Fibonacci-weighted bytes, random bytes and a column, and stored Deflate blocks of
+       65,535 bytes
+   * - Edge inflate (``test_edge_inflate_longest_codes``)
+     - hand-made dynamic-code Deflate with literal and length codes of every length from 1
+       to 15 bits, under code-length codes of 4 bits and of 2 to 7 bits
    * - Later releases
      - patched base with fillers, non-increasing patch indices and 35- to 40-bit patch
        entries at 32-bit output; the filter modes with operators at the bounds, chained

@@ -248,3 +248,47 @@ def fixed_deflate(blocks):
             writer.put(extra, DISTANCE_EXTRA[code])
         _fixed_symbol(writer, 256)
     return writer.data()
+
+
+CODE_LENGTH_ORDER = (16, 17, 18, 0, 8, 7, 9, 6, 10, 5, 11, 4, 12, 3, 13, 2, 14, 1, 15)
+
+
+def canonical_codes(lengths):
+    codes = {}
+    code = 0
+    for length in range(1, 16):
+        for symbol, size in enumerate(lengths):
+            if size == length:
+                codes[symbol] = (code, length)
+                code += 1
+        code <<= 1
+    return codes
+
+
+def dynamic_deflate(tokens, literal_lengths, distance_lengths, code_length_lengths):
+    # one final block with the given code lengths; every length is sent as a plain code-length symbol
+    writer = BitWriter()
+    writer.put(1, 1)
+    writer.put(2, 2)
+    writer.put(len(literal_lengths) - 257, 5)
+    writer.put(len(distance_lengths) - 1, 5)
+    writer.put(19 - 4, 4)
+    for symbol in CODE_LENGTH_ORDER:
+        writer.put(code_length_lengths[symbol], 3)
+    header_codes = canonical_codes(code_length_lengths)
+    for size in list(literal_lengths) + list(distance_lengths):
+        writer.code(*header_codes[size])
+    literal_codes = canonical_codes(literal_lengths)
+    distance_codes = canonical_codes(distance_lengths)
+    for token in list(tokens) + [256]:
+        if isinstance(token, int):
+            writer.code(*literal_codes[token])
+            continue
+        length, distance = token
+        code, extra = (28, 0) if length == 258 else _find(LENGTH_BASE, length)
+        writer.code(*literal_codes[257 + code])
+        writer.put(extra, LENGTH_EXTRA[code])
+        code, extra = _find(DISTANCE_BASE, distance)
+        writer.code(*distance_codes[code])
+        writer.put(extra, DISTANCE_EXTRA[code])
+    return writer.data()

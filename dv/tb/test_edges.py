@@ -9,8 +9,8 @@ from orcmodel import model as orcmodel
 import orc_env as orc
 from orc_env import CODEC_ZLIB, WID_OUTPUT
 from orc_mem import BEAT_BYTES, PAGE_BYTES
-from orc_stim import (DISTANCE_BASE, DISTANCE_EXTRA, LENGTH_BASE, LENGTH_EXTRA, bounds, fixed_deflate, mixed_stream,
-                      stored_split)
+from orc_stim import (DISTANCE_BASE, DISTANCE_EXTRA, LENGTH_BASE, LENGTH_EXTRA, bounds, dynamic_deflate, fixed_deflate,
+                      mixed_stream, stored_split)
 
 MASK64 = (1 << 64) - 1
 SIGN64 = 1 << 63
@@ -382,7 +382,8 @@ async def test_edge_stream_ends(dut):
 
     # codec none ending on a beat, starting on a page's last byte and ending one byte into a page
     pages = -(-size // PAGE_BYTES) + 1
-    for label, offset in (("ends on a beat", BEAT_BYTES + (-size % BEAT_BYTES)), ("starts at a page end", PAGE_BYTES - 1),
+    for label, offset in (("ends on a beat", BEAT_BYTES + (-size % BEAT_BYTES)),
+                          ("starts at a page end", PAGE_BYTES - 1),
                           ("ends one byte into a page", pages * PAGE_BYTES + 1 - size)):
         page = env.allocate((pages + 1) * PAGE_BYTES, align=PAGE_BYTES)
         jobs.append(env.job(data, count, width=32, stream_addr=page + offset, label=label))
@@ -798,8 +799,8 @@ async def test_edge_carry(dut):
         data, values = mixed_stream(rng, 1500, width)
         count = len(values)
         stream = data if codec is None else framed(rng, data)
-        fields = dict(width=width, stream_addr=base - 37 - 64 * number, out_addr=(base + (2 << 32)) - 128 * (number + 1),
-                      record_addr=(base + (10 << 32)) - 64)
+        fields = dict(width=width, stream_addr=base - 37 - 64 * number,
+                      out_addr=(base + (2 << 32)) - 128 * (number + 1), record_addr=(base + (10 << 32)) - 64)
         if codec is not None:
             fields.update(codec=codec)
         if filtered and number % 2:
@@ -1013,4 +1014,121 @@ async def test_edge_inflate_codes(dut):
     await env.run(jobs)
     for job in jobs:
         expect(job, Err.INF_OVER_LIMIT if "short" in job.label else Err.NONE)
+    await env.finish()
+
+
+def direct_bytes(body):
+    # any bytes make a valid stream as the bodies of direct runs of width 8
+    out = bytearray()
+    for start in range(0, len(body), 512):
+        piece = body[start:start + 512]
+        out += (1 << 14 | rlev2.code_of(8) << 9 | (len(piece) - 1)).to_bytes(2, "big") + piece
+    return bytes(out)
+
+
+def fibonacci_bytes(rng, symbols):
+    # symbol counts that grow as the Fibonacci numbers give Huffman codes of the longest lengths
+    counts = [1, 1]
+    while len(counts) < symbols:
+        counts.append(counts[-1] + counts[-2])
+    values = rng.sample(range(256), symbols)
+    body = bytearray()
+    for value, repeat in zip(values, counts):
+        body += bytes([value]) * repeat
+    rng.shuffle(body)
+    return bytes(body)
+
+
+@cocotb.test(timeout_time=10, timeout_unit="ms")
+async def test_edge_inflate_strategies(dut):
+    env = await orc.make_env(dut, "test_edge_inflate_strategies")
+    rng = env.rng
+    jobs = []
+    sources = (("Fibonacci symbols", fibonacci_bytes(rng, 22)), ("random bytes", rng.randbytes(20000)),
+               ("column", bytes(mixed_stream(rng, 3000, 16)[0])))
+    strategies = (("default", zlib.Z_DEFAULT_STRATEGY), ("filtered", zlib.Z_FILTERED),
+                  ("Huffman only", zlib.Z_HUFFMAN_ONLY), ("RLE", zlib.Z_RLE), ("fixed", zlib.Z_FIXED))
+    for name, source in sources:
+        data = direct_bytes(source) if name != "column" else source
+        count = len(rlev2.decode(data, False).values)
+        for strategy, number in strategies:
+            for level in (1, 9):
+                engine = zlib.compressobj(level, zlib.DEFLATED, -15, 9, number)
+                body = engine.compress(data) + engine.flush()
+                jobs.append(env.job(chunks.header(len(body), False) + body, count, width=8 if name != "column" else 16,
+                                    codec=CODEC_ZLIB, chunk_limit=max(len(body), len(data)),
+                                    label=f"{name}, {strategy}, level {level}"))
+
+    # stored Deflate blocks of the largest length
+    data = direct_bytes(rng.randbytes(512 * 140))
+    body = chunks.deflate(data, 0)
+    jobs.append(env.job(chunks.header(len(body), False) + body, len(rlev2.decode(data, False).values), width=8,
+                        codec=CODEC_ZLIB, chunk_limit=len(body), label=f"stored Deflate blocks, {len(data)} bytes"))
+    await env.run(jobs)
+    for job in jobs:
+        expect(job)
+    await env.finish()
+
+
+def longest_code_chunk(rng, runs, code_length_lengths):
+    # literal and length codes of every length from 1 to 15 bits, with the run headers among the literals
+    header = (1 << 14 | rlev2.code_of(8) << 9 | 511).to_bytes(2, "big")
+    values = [header[0], header[1]] + rng.sample([value for value in range(256) if value not in header], 11)
+    symbols = values + [256, 257, 285]
+    lengths = list(range(1, 16)) + [15]
+    rng.shuffle(lengths)
+    literal_lengths = [0] * 286
+    for symbol, size in zip(symbols, lengths):
+        literal_lengths[symbol] = size
+    used = [symbol for symbol in symbols if symbol < 256]
+
+    tokens = []
+    out = bytearray()
+    for _ in range(runs):
+        tokens += list(header)
+        out += header
+        left = 512
+        while left:
+            if left >= 258 and len(out) >= 2 and rng.random() < 0.05:
+                length = 258
+            elif left >= 3 and len(out) >= 2 and rng.random() < 0.2:
+                length = 3
+            else:
+                byte = rng.choice(used)
+                tokens.append(byte)
+                out.append(byte)
+                left -= 1
+                continue
+            distance = rng.choice((1, 2))
+            tokens.append((length, distance))
+            for _ in range(length):
+                out.append(out[-distance])
+            left -= length
+    body = dynamic_deflate(tokens, literal_lengths, [1, 1], code_length_lengths)
+    assert zlib.decompressobj(-15).decompress(body) == bytes(out), "hand-made Deflate differs from zlib"
+    return body, len(out)
+
+
+@cocotb.test(timeout_time=10, timeout_unit="ms")
+async def test_edge_inflate_longest_codes(dut):
+    env = await orc.make_env(dut, "test_edge_inflate_longest_codes")
+    rng = env.rng
+    jobs = []
+
+    # code-length codes of four bits, then of one to seven bits
+    flat = [4] * 16 + [0] * 3
+    deep = [2, 2, 3, 3, 4, 4, 5, 6] + [7] * 10 + [0]
+    for name, code_lengths in (("4-bit", flat), ("1- to 7-bit", deep)):
+        order = list(range(16))
+        if name != "4-bit":
+            rng.shuffle(order)
+            code_lengths = [code_lengths[order.index(symbol)] if symbol < 16 else code_lengths[symbol]
+                            for symbol in range(19)]
+        for runs in (1, 9):
+            body, size = longest_code_chunk(rng, runs, code_lengths)
+            jobs.append(env.job(chunks.header(len(body), False) + body, 512 * runs, width=8, codec=CODEC_ZLIB,
+                                chunk_limit=size, label=f"15-bit codes, {name} code-length codes, {runs} runs"))
+    await env.run(jobs)
+    for job in jobs:
+        expect(job)
     await env.finish()
