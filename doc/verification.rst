@@ -170,12 +170,16 @@ Test plan
        32,768, stored blocks of 0 to 40 bytes between the fixed-code blocks, alone, behind a
        stored chunk and twice in a row, and with a chunk-size limit one byte short
    * - Edge inflate (``test_edge_inflate_strategies``)
-     - zlib's default, filtered, Huffman-only, RLE and fixed strategies at levels 1 and 9 on
-       Fibonacci-weighted bytes, random bytes and a column, and stored Deflate blocks of
-       65,535 bytes
+     - zlib's default strategy at levels 1 and 9 and its filtered, Huffman-only, RLE and
+       fixed strategies at level 9, on Fibonacci-weighted bytes, random bytes and a column,
+       and stored Deflate blocks of 65,535 bytes
    * - Edge inflate (``test_edge_inflate_longest_codes``)
      - hand-made dynamic-code Deflate with literal and length codes of every length from 1
        to 15 bits, under code-length codes of 4 bits and of 2 to 7 bits
+   * - Edge counts (``test_edge_long_jobs``)
+     - 2^17 + 5 values in fixed-delta runs, alone, with the count at 2^17 and in predicate
+       AND bitmap mode; a value too wide past 76 KB of decoded data, codec none and zlib; a
+       chunk past the end past 77 KB of stream
    * - Later releases
      - patched base with fillers, non-increasing patch indices and 35- to 40-bit patch
        entries at 32-bit output; the filter modes with operators at the bounds, chained

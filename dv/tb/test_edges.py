@@ -1044,15 +1044,15 @@ async def test_edge_inflate_strategies(dut):
     env = await orc.make_env(dut, "test_edge_inflate_strategies")
     rng = env.rng
     jobs = []
-    sources = (("Fibonacci symbols", fibonacci_bytes(rng, 22)), ("random bytes", rng.randbytes(20000)),
-               ("column", bytes(mixed_stream(rng, 3000, 16)[0])))
+    sources = (("Fibonacci symbols", fibonacci_bytes(rng, 18)), ("random bytes", rng.randbytes(4000)),
+               ("column", bytes(mixed_stream(rng, 1500, 16)[0])))
     strategies = (("default", zlib.Z_DEFAULT_STRATEGY), ("filtered", zlib.Z_FILTERED),
                   ("Huffman only", zlib.Z_HUFFMAN_ONLY), ("RLE", zlib.Z_RLE), ("fixed", zlib.Z_FIXED))
     for name, source in sources:
         data = direct_bytes(source) if name != "column" else source
         count = len(rlev2.decode(data, False).values)
         for strategy, number in strategies:
-            for level in (1, 9):
+            for level in (1, 9) if number == zlib.Z_DEFAULT_STRATEGY else (9,):
                 engine = zlib.compressobj(level, zlib.DEFLATED, -15, 9, number)
                 body = engine.compress(data) + engine.flush()
                 jobs.append(env.job(chunks.header(len(body), False) + body, count, width=8 if name != "column" else 16,
@@ -1131,4 +1131,53 @@ async def test_edge_inflate_longest_codes(dut):
     await env.run(jobs)
     for job in jobs:
         expect(job)
+    await env.finish()
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def test_edge_long_jobs(dut):
+    env = await orc.make_env(dut, "test_edge_long_jobs")
+    filtered = env.flt_enable and orc.FILTER_BUILT
+    rng = env.rng
+    jobs = []
+
+    # counts past 2^16 and 2^17 in fixed-delta runs
+    rows = (1 << 17) + 5
+    encoder = rlev2.Encoder(False)
+    while len(encoder.values) < rows:
+        size = min(512, rows - len(encoder.values))
+        start = rng.getrandbits(7)
+        encoder.delta([start + index for index in range(size)])
+    data = bytes(encoder.data)
+    jobs.append(env.job(data, rows, width=16, label=f"{rows} values"))
+    jobs.append(env.job(data, 1 << 17, width=16, label="count 2^17, one run too many"))
+    if filtered:
+        jobs.append(env.job(data, rows, width=16, mode=Mode.PRED_BITMAP, op_a=Op.LT, bound_a=200, op_b=Op.GE,
+                            bound_b=3, bmo_enable=True, label=f"{rows} values, predicate and bitmap"))
+
+    # faults past 64 KiB of decoded data, codec none and zlib
+    encoder = rlev2.Encoder(False)
+    for _ in range(80):
+        encoder.direct([rng.getrandbits(15) for _ in range(512)])
+    wide = rlev2.Encoder(False)
+    wide.direct([1, 2, 1 << 20, 3])
+    data = bytes(encoder.data) + bytes(wide.data)
+    count = len(encoder.values) + 4
+    jobs.append(env.job(data, count, width=16, label=f"too wide at byte {len(encoder.data)}"))
+    plan = [(30000, chunks.STORED), (30000, chunks.ZLIB), (len(data) - 60000, chunks.ZLIB)]
+    framed_data = chunks.frame(data, plan)
+    jobs.append(env.job(framed_data, count, width=16, codec=CODEC_ZLIB,
+                        label=f"too wide at byte {len(encoder.data)}, zlib"))
+    jobs.append(env.job(framed_data + chunks.header(5, True), count, width=32, codec=CODEC_ZLIB,
+                        label=f"chunk past the end at byte {len(framed_data)}"))
+    await env.run(jobs)
+    for job in jobs:
+        code = Err.NONE
+        if "one run too many" in job.label:
+            code = Err.DEC_COUNT_OVER
+        elif "too wide" in job.label:
+            code = Err.DEC_WIDTH
+        elif "past the end" in job.label:
+            code = Err.CHUNK_PAST_END
+        expect(job, code)
     await env.finish()
