@@ -180,6 +180,9 @@ Test plan
      - 2^17 + 5 values in fixed-delta runs, alone, with the count at 2^17 and in predicate
        AND bitmap mode; a value too wide past 76 KB of decoded data, codec none and zlib; a
        chunk past the end past 77 KB of stream
+   * - Edge bitmaps (``test_edge_bitmap_from_output``)
+     - a chain of four jobs under slow write responses, each after the first reading the
+       output bytes of the job before it as its bitmap-in
    * - Later releases
      - patched base with fillers, non-increasing patch indices and 35- to 40-bit patch
        entries at 32-bit output; the filter modes with operators at the bounds, chained

@@ -1181,3 +1181,31 @@ async def test_edge_long_jobs(dut):
             code = Err.CHUNK_PAST_END
         expect(job, code)
     await env.finish()
+
+
+@cocotb.test(timeout_time=10, timeout_unit="ms")
+async def test_edge_bitmap_from_output(dut):
+    env = await orc.make_env(dut, "test_edge_bitmap_from_output", enable=False)
+    assert env.flt_enable and orc.FILTER_BUILT, "the bitmap tests need a build with the filter"
+    rng = env.rng
+    env.mem.set_latency(read=20, read_jitter=20, write=1200, write_jitter=600)
+
+    # each job reads the output bytes of the job before it as its bitmap-in, with no bitmap written in between
+    jobs = []
+    rows = 1200
+    data, values = mixed_stream(rng, rows, 8)
+    jobs.append(env.job(data, rows, width=8, label="bytes written as output"))
+    for number in range(3):
+        count = 8 * rows
+        data, values = mixed_stream(rng, count, 8)
+        mode = Mode.BITMAP if number % 2 == 0 else Mode.PRED_BITMAP
+        jobs.append(env.job(data, count, width=8, mode=mode, bmi_addr=jobs[-1].fields["out_addr"], op_a=Op.GE,
+                            bound_a=values[0], op_b=Op.NE, bound_b=values[1],
+                            label=f"{mode.name} over the output of the job before"))
+    await env.submit_all(jobs)
+    await env.enable()
+    for job in jobs:
+        await env.wait_job(job)
+        env.check(job)
+        expect(job)
+    await env.finish()
