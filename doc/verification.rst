@@ -183,6 +183,9 @@ Test plan
    * - Edge bitmaps (``test_edge_bitmap_from_output``)
      - a chain of four jobs under slow write responses, each after the first reading the
        output bytes of the job before it as its bitmap-in
+   * - Edge aborts (``test_edge_abort_sweep``)
+     - abort-one of a small job at every delay from 0 to 159 cycles after its hand-over and
+       every 10 cycles to 410, the record aborted exactly when ``ABORT_INFO`` stays clear
    * - Later releases
      - patched base with fillers, non-increasing patch indices and 35- to 40-bit patch
        entries at 32-bit output; the filter modes with operators at the bounds, chained

@@ -1209,3 +1209,32 @@ async def test_edge_bitmap_from_output(dut):
         env.check(job)
         expect(job)
     await env.finish()
+
+
+@cocotb.test(timeout_time=10, timeout_unit="ms")
+async def test_edge_abort_sweep(dut):
+    env = await orc.make_env(dut, "test_edge_abort_sweep")
+    rng = env.rng
+    env.mem.set_latency(read=30, write=40)
+    tally = {}
+    for delay in list(range(0, 160)) + list(range(160, 420, 10)):
+        data, values = mixed_stream(rng, 40, 32)
+        job = env.job(data, len(values), width=32, label=f"abort {delay} cycles after the hand-over")
+        await env.submit(job)
+        job.outcomes = [env.aborted(), job.expected.outcomes[0]]
+        await ClockCycles(dut.clk, delay)
+        await env.write_ok(orc.ABORT, job.index)
+        await env.wait_job(job)
+        match = env.check(job)
+
+        # an abort that ends the job is not flagged, and one that leaves it done is
+        info = await env.read(orc.ABORT_INFO)
+        killed = match.record.status == orc.STATUS_ABORTED
+        want = 0 if killed else 1 | job.index << 4
+        assert info == want, f"ABORT_INFO {info:#x} for '{job.label}', which ended {'aborted' if killed else 'done'}"
+        tally[killed] = tally.get(killed, 0) + 1
+        await env.write_ok(orc.ABORT_INFO, 1)
+        await env.write_ok(orc.IRQ_STATUS, 0x3F)
+    dut._log.info("aborted %d, done %d", tally.get(True, 0), tally.get(False, 0))
+    assert tally.get(True) and tally.get(False), f"the sweep did not reach both outcomes: {tally}"
+    await env.finish()
