@@ -143,7 +143,9 @@ Test plan
    * - Edge windows (``test_edge_window_sums``)
      - stream and output windows ending at 2^40 and one byte past it, lengths and capacities
        whose sums carry out of the low address word, bitmap windows of counts near 2^32
-       whose byte length needs 30 bits, bitmaps of 512 and 513 rows at 2^40 - 64
+       whose byte length needs 30 bits, bitmaps of 512 and 513 rows at 2^40 - 64; a
+       chunk-size limit, operators and bitmap addresses that the job's codec or mode does
+       not use, set out of range
    * - Edge windows (``test_edge_carry``)
      - stream, output and both bitmap windows across a multiple of 2^32, codec none and zlib
    * - Edge noise (``test_edge_noisy``)
@@ -186,6 +188,10 @@ Test plan
    * - Edge aborts (``test_edge_abort_sweep``)
      - abort-one of a small job at every delay from 0 to 159 cycles after its hand-over and
        every 10 cycles to 410, the record aborted exactly when ``ABORT_INFO`` stays clear
+   * - Edge ring (``test_edge_ring_ownership``)
+     - 15 slots handed over across the ring wrap, ``RING_TAIL`` writes that would empty the
+       ring or move it back, ring word writes to free and owned slots, and a slot whose
+       record is written but not yet answered
    * - Later releases
      - patched base with fillers, non-increasing patch indices and 35- to 40-bit patch
        entries at 32-bit output; the filter modes with operators at the bounds, chained

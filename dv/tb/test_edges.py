@@ -633,6 +633,17 @@ async def test_edge_window_sums(dut):
             add(f"bitmap-out of {rows} rows at 2^40 - 64", big, width=16, count=rows, mode=Mode.PRED,
                 bmo_enable=True, bmo_addr=top - 64, op_a=Op.NE, bound_a=big_values[0], op_b=Op.GE, bound_b=0)
 
+    # fields that the job's codec or mode does not use are not checked
+    add("codec none, chunk-size limit 2^32 - 1", chunk_limit=0xFFFF_FFFF)
+    add("mode none, operators 7 and 6, bitmaps at 2^40 - 64", op_a=7, op_b=6, bmi_addr=top - 64,
+        bmo_addr=top - 64, bmo_enable=True)
+    add("mode none, count 2^32 - 1, bitmaps at 2^40 - 64", count=0xFFFF_FFFF, capacity=count * 4,
+        bmi_addr=top - 64, bmo_addr=top - 64)
+    if filtered:
+        add("bitmap mode, operators 7 and 7", mode=Mode.BITMAP, op_a=7, op_b=7, bmo_addr=top - 64, bmo_enable=True)
+        add("predicate without bitmap-out, bitmaps at 2^40 - 64", mode=Mode.PRED, op_a=Op.GE, bmi_addr=top - 64,
+            bmo_addr=top - 64)
+
     # one at a time, because the jobs share the top of the address space
     jobs = []
     for label, stream, fields in plans:
@@ -640,8 +651,13 @@ async def test_edge_window_sums(dut):
         await env.run([job])
         jobs.append(job)
     for job in jobs:
-        window = "past" in job.label or "513" in job.label or (job.descriptor.count > 1 << 31)
-        expect(job, Err.DESC_WINDOW if window else Err.NONE)
+        if "count 2^32 - 1" in job.label:
+            code = Err.DEC_COUNT_SHORT
+        elif "past" in job.label or "513" in job.label or job.descriptor.count > 1 << 31:
+            code = Err.DESC_WINDOW
+        else:
+            code = Err.NONE
+        expect(job, code)
     await env.finish()
 
 
@@ -1238,3 +1254,45 @@ async def test_edge_abort_sweep(dut):
     dut._log.info("aborted %d, done %d", tally.get(True, 0), tally.get(False, 0))
     assert tally.get(True) and tally.get(False), f"the sweep did not reach both outcomes: {tally}"
     await env.finish()
+
+
+@cocotb.test(timeout_time=10, timeout_unit="ms")
+async def test_edge_ring_ownership(dut):
+    env = await orc.make_env(dut, "test_edge_ring_ownership")
+    rng = env.rng
+    ok, refused = 0, 2
+
+    def small(label):
+        data, values = mixed_stream(rng, 30, 16)
+        return env.job(data, len(values), width=16, label=label)
+
+    # bring the ring pointers to 13
+    await env.run([small(f"lead {number}") for number in range(13)])
+    await env.wait_idle()
+    await env.enable(False)
+
+    # fill the ring across its wrap, 15 slots from 13 to 11
+    jobs = [small(f"wrapped {number}") for number in range(15)]
+    await env.submit_all(jobs)
+    seen = [await env.read(address) for address in (orc.RING_TAIL, orc.RING_HEAD, orc.RING_DONE)]
+    assert seen == [12, 13, 13], f"RING_TAIL, RING_HEAD and RING_DONE {seen} with 15 slots handed over"
+    for tail, response in ((13, refused), (11, refused), (12, ok), (0, refused)):
+        seen = await env.write(orc.RING_TAIL, tail)
+        assert seen == response, f"RING_TAIL write of {tail} with the ring full answered {seen!r}"
+    assert await env.read(orc.RING_TAIL) == 12
+    assert await env.write(orc.RING_BASE + 64 * 12 + 8, 0x5A5A) == ok, "write to the free slot 12 refused"
+    for slot in (13, 0, 11):
+        assert await env.write(orc.RING_BASE + 64 * slot + 8, 0x5A5A) == refused, f"write to owned slot {slot}"
+
+    # a slot whose record is written stays owned until the record's B response
+    env.mem.set_latency(write=2500)
+    await env.enable()
+    await env.wait_job(jobs[0])
+    env.check(jobs[0])
+    assert await env.read(orc.RING_DONE) == 13, "RING_DONE passed a record without its B response"
+    assert await env.write(orc.RING_BASE + 64 * 13 + 8, 0x5A5A) == refused, "write to a retiring slot accepted"
+    for job in jobs[1:]:
+        await env.wait_job(job)
+        env.check(job)
+    await env.finish()
+    assert await env.write(orc.RING_BASE + 64 * 13 + 8, 0x5A5A) == ok, "write to a returned slot refused"
