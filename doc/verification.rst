@@ -192,6 +192,10 @@ Test plan
      - 15 slots handed over across the ring wrap, ``RING_TAIL`` writes that would empty the
        ring or move it back, ring word writes to free and owned slots, and a slot whose
        record is written but not yet answered
+   * - Edge bus errors (``test_edge_bus_errors``)
+     - ``RRESP`` errors on an inflate engine's read, on the last stream beat and on a
+       bitmap-in read, and a ``BRESP`` error on the last bitmap-out burst, each between zlib
+       neighbours that must stay byte-exact
    * - Later releases
      - patched base with fillers, non-increasing patch indices and 35- to 40-bit patch
        entries at 32-bit output; the filter modes with operators at the bounds, chained

@@ -1296,3 +1296,81 @@ async def test_edge_ring_ownership(dut):
         env.check(job)
     await env.finish()
     assert await env.write(orc.RING_BASE + 64 * 13 + 8, 0x5A5A) == ok, "write to a returned slot refused"
+
+
+@cocotb.test(timeout_time=10, timeout_unit="ms")
+async def test_edge_bus_errors(dut):
+    env = await orc.make_env(dut, "test_edge_bus_errors", enable=False)
+    filtered = env.flt_enable and orc.FILTER_BUILT
+    rng = env.rng
+    env.mem.set_latency(read=60, read_jitter=40, write=80, write_jitter=80)
+
+    def neighbours(label):
+        jobs = []
+        for number in range(2):
+            data, values = mixed_stream(rng, 2500, 32)
+            jobs.append(env.job(framed(rng, data), len(values), width=32, codec=CODEC_ZLIB,
+                                label=f"{label} neighbour {number}"))
+        return jobs
+
+    cases = []
+    data, values = mixed_stream(rng, 6000, 16)
+    plan = [(2000, chunks.ZLIB), (2000, chunks.STORED), (len(data) - 4000, chunks.ZLIB)]
+    cases.append(("engine read", lambda burst: 1 <= burst.ident <= 8, "stream", "BUS_READ",
+                  env.job(chunks.frame(data, plan), len(values), width=16, codec=CODEC_ZLIB,
+                          label="read error on an inflate engine")))
+    data, values = mixed_stream(rng, 3000, 64)
+    cases.append(("last stream beat", None, "stream", "BUS_READ",
+                  env.job(data, len(values), label="read error on the last stream beat")))
+    if filtered:
+        data, values = mixed_stream(rng, 9000, 8)
+        cases.append(("bitmap-in read", lambda burst: burst.ident == 9, "bitmap_in", "BUS_READ",
+                      env.job(data, len(values), width=8, mode=Mode.BITMAP, label="read error on bitmap-in")))
+        data, values = mixed_stream(rng, 9000, 8)
+        cases.append(("bitmap-out write", None, orc.WID_BITMAP, "BUS_WRITE",
+                      env.job(data, len(values), width=8, mode=Mode.PRED, op_a=Op.GE, bound_a=values[3],
+                              op_b=Op.GE, bound_b=0, bmo_enable=True,
+                              label="write error on the last bitmap-out burst")))
+
+    for name, picks, window_name, code, victim in cases:
+        jobs = neighbours(f"before {name}") + [victim] + neighbours(f"after {name}")
+        await env.submit_all(jobs)
+        window = victim.windows[window_name]
+        victim.outcomes = [env.bus_error(code)]
+        hits = []
+        last_beat = (window.address + window.length - 1) // BEAT_BYTES * BEAT_BYTES
+
+        def read_fault(burst):
+            first = burst.address // BEAT_BYTES * BEAT_BYTES
+            if not window.touches_beat(first) or window_name == orc.WID_BITMAP:
+                return None
+            if picks is None:
+                beat = (last_beat - first) // BEAT_BYTES
+                if 0 <= beat < burst.beats:
+                    hits.append(burst)
+                    return beat
+                return None
+            if picks(burst) and len(hits) < 1:
+                hits.append(burst)
+                return rng.randrange(burst.beats)
+            return None
+
+        def write_fault(burst):
+            if burst.ident != orc.WID_BITMAP or not window.holds(burst.address) or window_name != orc.WID_BITMAP:
+                return False
+            if burst.address + BEAT_BYTES * burst.beats >= window.address + window.length:
+                hits.append(burst)
+                return True
+            return False
+
+        env.mem.read_fault = read_fault
+        env.mem.write_fault = write_fault
+        await env.enable()
+        for job in jobs:
+            await env.wait_job(job)
+            env.check(job)
+        assert hits, f"no burst of '{victim.label}' took the error"
+        env.mem.read_fault = None
+        env.mem.write_fault = None
+        await env.finish()
+        await env.enable(False)
