@@ -196,6 +196,9 @@ Test plan
      - ``RRESP`` errors on an inflate engine's read, on the last stream beat and on a
        bitmap-in read, and a ``BRESP`` error on the last bitmap-out burst, each between zlib
        neighbours that must stay byte-exact
+   * - Edge chunks (``test_edge_compressed_straddle``)
+     - runs of every type, signed, split between two compressed chunks at each of the first
+       89 byte positions
    * - Later releases
      - patched base with fillers, non-increasing patch indices and 35- to 40-bit patch
        entries at 32-bit output; the filter modes with operators at the bounds, chained

@@ -1374,3 +1374,29 @@ async def test_edge_bus_errors(dut):
         env.mem.write_fault = None
         await env.finish()
         await env.enable(False)
+
+
+@cocotb.test(timeout_time=10, timeout_unit="ms")
+async def test_edge_compressed_straddle(dut):
+    env = await orc.make_env(dut, "test_edge_compressed_straddle")
+    rng = env.rng
+    env.mem.set_latency(read=30, read_jitter=60)
+
+    # runs of every type cut at each of their first bytes between two compressed chunks
+    encoder = rlev2.Encoder(True)
+    encoder.delta([-(1 << 62), 5, 9, 10, 20, -3])
+    encoder.patched_base([rng.getrandbits(5) for _ in range(30)] + [1 << 40] + [rng.getrandbits(5) for _ in range(9)])
+    encoder.short_repeat(-(1 << 50), 7)
+    encoder.direct([rng.getrandbits(40) - (1 << 39) for _ in range(20)])
+    encoder.delta([0x7FFF_FFFF_FFFF_FFF0 - 9 * index for index in range(50)])
+    data = bytes(encoder.data)
+    count = len(encoder.values)
+    jobs = []
+    for cut in range(1, min(len(data), 90)):
+        plan = [(cut, chunks.ZLIB, rng.choice((1, 6, 9))), (len(data) - cut, chunks.ZLIB)]
+        jobs.append(env.job(chunks.frame(data, plan), count, signed=True, codec=CODEC_ZLIB,
+                            label=f"compressed chunks cut at {cut}"))
+    await env.run(jobs)
+    for job in jobs:
+        expect(job)
+    await env.finish()
