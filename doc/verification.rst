@@ -199,6 +199,9 @@ Test plan
    * - Edge chunks (``test_edge_compressed_straddle``)
      - runs of every type, signed, split between two compressed chunks at each of the first
        89 byte positions
+   * - Edge streams (``test_edge_small_streams``)
+     - short repeats of 2 to 9 bytes at every offset that straddles a beat or a 4 KiB page,
+       and the same streams one byte short
    * - Later releases
      - patched base with fillers, non-increasing patch indices and 35- to 40-bit patch
        entries at 32-bit output; the filter modes with operators at the bounds, chained

@@ -1400,3 +1400,29 @@ async def test_edge_compressed_straddle(dut):
     for job in jobs:
         expect(job)
     await env.finish()
+
+
+@cocotb.test(timeout_time=5, timeout_unit="ms")
+async def test_edge_small_streams(dut):
+    env = await orc.make_env(dut, "test_edge_small_streams")
+    rng = env.rng
+    jobs = []
+
+    # streams of 2 to 9 bytes that straddle a beat or a page at every offset
+    for size in range(1, 9):
+        encoder = rlev2.Encoder(False)
+        encoder.short_repeat(rng.getrandbits(8 * size) | 1 << (8 * size - 1), rng.randint(3, 10))
+        stream = bytes(encoder.data)
+        count = len(encoder.values)
+        for boundary in (BEAT_BYTES, PAGE_BYTES):
+            for offset in range(boundary - len(stream), boundary + 1):
+                base = env.allocate(2 * PAGE_BYTES, align=PAGE_BYTES) + PAGE_BYTES - boundary
+                jobs.append(env.job(stream, count, stream_addr=base + offset,
+                                    label=f"{len(stream)} bytes at {offset} of a {boundary}-byte block"))
+            base = env.allocate(2 * PAGE_BYTES, align=PAGE_BYTES) + PAGE_BYTES - boundary
+            jobs.append(env.job(stream[:-1], count, stream_addr=base + boundary - 1,
+                                label=f"{len(stream) - 1} of {len(stream)} bytes across a {boundary}-byte boundary"))
+    await env.run(jobs)
+    for job in jobs:
+        expect(job, Err.HDR_TRUNCATED if " of " in job.label.split(" bytes")[0] else Err.NONE)
+    await env.finish()
