@@ -1043,7 +1043,7 @@ def direct_bytes(body):
 
 
 def fibonacci_bytes(rng, symbols):
-    # symbol counts that grow as the Fibonacci numbers give Huffman codes of the longest lengths
+    # symbol counts that grow as the Fibonacci numbers
     counts = [1, 1]
     while len(counts) < symbols:
         counts.append(counts[-1] + counts[-2])
