@@ -202,6 +202,10 @@ Test plan
    * - Edge streams (``test_edge_small_streams``)
      - short repeats of 2 to 9 bytes at every offset that straddles a beat or a 4 KiB page,
        and the same streams one byte short
+   * - Edge inflate (``test_edge_inflate_length_repeats``)
+     - hand-made dynamic-code Deflate whose code-length repeats (a run of zeros, and a
+       repeat of the previous length) run from the literal and length lengths into the
+       distance lengths
    * - Later releases
      - patched base with fillers, non-increasing patch indices and 35- to 40-bit patch
        entries at 32-bit output; the filter modes with operators at the bounds, chained

@@ -265,8 +265,49 @@ def canonical_codes(lengths):
     return codes
 
 
-def dynamic_deflate(tokens, literal_lengths, distance_lengths, code_length_lengths):
-    # one final block with the given code lengths; every length is sent as a plain code-length symbol
+def balanced_lengths(count):
+    # a complete prefix code of count symbols, every length within one of the others
+    bits = max(1, (count - 1).bit_length())
+    return [bits - 1] * ((1 << bits) - count) + [bits] * (2 * count - (1 << bits))
+
+
+def length_runs(sizes):
+    # code-length symbols with repeats, run over the literal and distance lengths as one sequence
+    out = []
+    position = 0
+    while position < len(sizes):
+        size = sizes[position]
+        same = 1
+        while position + same < len(sizes) and sizes[position + same] == size:
+            same += 1
+        if size == 0 and same >= 11:
+            take = min(same, 138)
+            out.append((18, 7, take - 11))
+        elif size == 0 and same >= 3:
+            take = min(same, 10)
+            out.append((17, 3, take - 3))
+        elif size and same >= 4:
+            take = 1 + min(same - 1, 6)
+            out += [(size, 0, 0), (16, 2, take - 4)]
+        else:
+            take = 1
+            out.append((size, 0, 0))
+        position += take
+    return out
+
+
+def dynamic_deflate(tokens, literal_lengths, distance_lengths, code_length_lengths=None):
+    # one final block; without code-length lengths the lengths go out with repeat codes under a balanced
+    # code-length code, otherwise every length is sent as a plain code-length symbol
+    sizes = list(literal_lengths) + list(distance_lengths)
+    if code_length_lengths is None:
+        header = length_runs(sizes)
+        used = sorted({symbol for symbol, _, _ in header})
+        code_length_lengths = [0] * 19
+        for symbol, size in zip(used, balanced_lengths(len(used))):
+            code_length_lengths[symbol] = size
+    else:
+        header = [(size, 0, 0) for size in sizes]
     writer = BitWriter()
     writer.put(1, 1)
     writer.put(2, 2)
@@ -276,8 +317,9 @@ def dynamic_deflate(tokens, literal_lengths, distance_lengths, code_length_lengt
     for symbol in CODE_LENGTH_ORDER:
         writer.put(code_length_lengths[symbol], 3)
     header_codes = canonical_codes(code_length_lengths)
-    for size in list(literal_lengths) + list(distance_lengths):
-        writer.code(*header_codes[size])
+    for symbol, bits, extra in header:
+        writer.code(*header_codes[symbol])
+        writer.put(extra, bits)
     literal_codes = canonical_codes(literal_lengths)
     distance_codes = canonical_codes(distance_lengths)
     for token in list(tokens) + [256]:

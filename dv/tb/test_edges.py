@@ -9,8 +9,8 @@ from orcmodel import model as orcmodel
 import orc_env as orc
 from orc_env import CODEC_ZLIB, WID_OUTPUT
 from orc_mem import BEAT_BYTES, PAGE_BYTES
-from orc_stim import (DISTANCE_BASE, DISTANCE_EXTRA, LENGTH_BASE, LENGTH_EXTRA, bounds, dynamic_deflate, fixed_deflate,
-                      mixed_stream, stored_split)
+from orc_stim import (DISTANCE_BASE, DISTANCE_EXTRA, LENGTH_BASE, LENGTH_EXTRA, balanced_lengths, bounds,
+                      dynamic_deflate, fixed_deflate, length_runs, mixed_stream, stored_split)
 
 MASK64 = (1 << 64) - 1
 SIGN64 = 1 << 63
@@ -1425,4 +1425,81 @@ async def test_edge_small_streams(dut):
     await env.run(jobs)
     for job in jobs:
         expect(job, Err.HDR_TRUNCATED if " of " in job.label.split(" bytes")[0] else Err.NONE)
+    await env.finish()
+
+
+def boundary_chunk(rng, runs, crossing):
+    # a repeat code of the code-length sequence runs from the literal lengths into the distance lengths
+    header = (1 << 14 | rlev2.code_of(8) << 9 | 511).to_bytes(2, "big")
+    literal_lengths = [0] * 286
+    distance_lengths = [0] * 30
+    if crossing == "zeros":
+        # lengths 266 to 285 and distance codes 0 to 3 unused, one run of 24 zeros
+        literals = [header[0], header[1]] + rng.sample([value for value in range(256) if value not in header], 40)
+        symbols = literals + [256, 257, 260, 265]
+        for symbol, size in zip(symbols, balanced_lengths(len(symbols))):
+            literal_lengths[symbol] = size
+        used_distances = [4, 9, 13, 17, 22, 29]
+        for code, size in zip(used_distances, balanced_lengths(len(used_distances))):
+            distance_lengths[code] = size
+    else:
+        # 64 literal and length symbols of 6 bits up to 285, then distance codes 0 to 3 of 6 bits
+        literals = [header[0], header[1]] + rng.sample([value for value in range(256) if value not in header], 55)
+        symbols = literals + [256, 257, 260, 265, 280, 284, 285]
+        for symbol in symbols:
+            literal_lengths[symbol] = 6
+        for code, size in ((0, 6), (1, 6), (2, 6), (3, 6), (10, 1), (20, 2), (25, 3), (29, 4)):
+            distance_lengths[code] = size
+    lengths = [symbol for symbol in symbols if symbol > 256]
+    distances = [code for code, size in enumerate(distance_lengths) if size]
+    length_values = {symbol: LENGTH_BASE[symbol - 257] for symbol in lengths}
+    length_values[285] = 258
+
+    tokens = []
+    out = bytearray()
+    for _ in range(runs):
+        tokens += list(header)
+        out += header
+        left = 512
+        while left:
+            symbol = rng.choice(lengths)
+            code = rng.choice(distances)
+            length = length_values[symbol]
+            distance = DISTANCE_BASE[code]
+            if rng.random() < 0.4 and length <= left and distance <= len(out):
+                tokens.append((length, distance))
+                for _ in range(length):
+                    out.append(out[-distance])
+                left -= length
+            else:
+                byte = rng.choice(literals)
+                tokens.append(byte)
+                out.append(byte)
+                left -= 1
+    position = 0
+    spans = []
+    for symbol, _, extra in length_runs(literal_lengths + distance_lengths):
+        step = {16: 3 + extra, 17: 3 + extra, 18: 11 + extra}.get(symbol, 1)
+        spans.append((symbol, position, position + step))
+        position += step
+    assert any(symbol >= 16 and first < 286 < end for symbol, first, end in spans), "no repeat crosses 286"
+    body = dynamic_deflate(tokens, literal_lengths, distance_lengths)
+    assert zlib.decompressobj(-15).decompress(body) == bytes(out), "hand-made Deflate differs from zlib"
+    return body, len(out)
+
+
+@cocotb.test(timeout_time=10, timeout_unit="ms")
+async def test_edge_inflate_length_repeats(dut):
+    env = await orc.make_env(dut, "test_edge_inflate_length_repeats")
+    rng = env.rng
+    jobs = []
+    for crossing in ("zeros", "lengths"):
+        for runs in (1, 40):
+            body, size = boundary_chunk(rng, runs, crossing)
+            jobs.append(env.job(chunks.header(len(body), False) + body, 512 * runs, width=8, codec=CODEC_ZLIB,
+                                chunk_limit=size,
+                                label=f"repeat of {crossing} across the distance lengths, {runs} runs"))
+    await env.run(jobs)
+    for job in jobs:
+        expect(job)
     await env.finish()
