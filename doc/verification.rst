@@ -206,6 +206,10 @@ Test plan
      - hand-made dynamic-code Deflate whose code-length repeats (a run of zeros, and a
        repeat of the previous length) run from the literal and length lengths into the
        distance lengths
+   * - Edge inflate (``test_edge_inflate_sparse_codes``)
+     - hand-made dynamic-code blocks that zlib's compressor never sends: a one-code distance
+       table, a block of the end-of-block code alone with no distance code, 257 literal
+       lengths with one distance length of 0, a single distance code at the table's end
    * - Later releases
      - patched base with fillers, non-increasing patch indices and 35- to 40-bit patch
        entries at 32-bit output; the filter modes with operators at the bounds, chained

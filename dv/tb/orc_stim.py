@@ -218,10 +218,14 @@ def _find(bases, value):
 
 
 def fixed_deflate(blocks):
-    # blocks of ("fixed", tokens) or ("stored", bytes); a token is a byte value or (length, distance)
+    # blocks of ("fixed", tokens), ("stored", bytes) or ("dynamic", (tokens, literal lengths, distance
+    # lengths)); a token is a byte value or (length, distance)
     writer = BitWriter()
     for number, (kind, body) in enumerate(blocks):
         final = 1 if number == len(blocks) - 1 else 0
+        if kind == "dynamic":
+            _dynamic_block(writer, *body, final=final)
+            continue
         if kind == "stored":
             writer.put(final, 1)
             writer.put(0, 2)
@@ -299,6 +303,12 @@ def length_runs(sizes):
 def dynamic_deflate(tokens, literal_lengths, distance_lengths, code_length_lengths=None):
     # one final block; without code-length lengths the lengths go out with repeat codes under a balanced
     # code-length code, otherwise every length is sent as a plain code-length symbol
+    writer = BitWriter()
+    _dynamic_block(writer, tokens, literal_lengths, distance_lengths, code_length_lengths)
+    return writer.data()
+
+
+def _dynamic_block(writer, tokens, literal_lengths, distance_lengths, code_length_lengths=None, final=1):
     sizes = list(literal_lengths) + list(distance_lengths)
     if code_length_lengths is None:
         header = length_runs(sizes)
@@ -308,8 +318,7 @@ def dynamic_deflate(tokens, literal_lengths, distance_lengths, code_length_lengt
             code_length_lengths[symbol] = size
     else:
         header = [(size, 0, 0) for size in sizes]
-    writer = BitWriter()
-    writer.put(1, 1)
+    writer.put(final, 1)
     writer.put(2, 2)
     writer.put(len(literal_lengths) - 257, 5)
     writer.put(len(distance_lengths) - 1, 5)
@@ -333,4 +342,3 @@ def dynamic_deflate(tokens, literal_lengths, distance_lengths, code_length_lengt
         code, extra = _find(DISTANCE_BASE, distance)
         writer.code(*distance_codes[code])
         writer.put(extra, DISTANCE_EXTRA[code])
-    return writer.data()

@@ -1503,3 +1503,84 @@ async def test_edge_inflate_length_repeats(dut):
     for job in jobs:
         expect(job)
     await env.finish()
+
+
+RUN_HEADER = (1 << 14 | rlev2.code_of(8) << 9 | 511).to_bytes(2, "big")
+
+
+def run_tokens(rng, out, size, literals, lengths, distances):
+    # size more bytes of direct runs of width 8, from the given literals, match lengths and distance codes
+    tokens = []
+    end = len(out) + size
+    while len(out) < end:
+        place = len(out) % 514
+        if place < 2:
+            tokens.append(RUN_HEADER[place])
+            out.append(RUN_HEADER[place])
+            continue
+        left = min(514 - place, end - len(out))
+        length = rng.choice(lengths) if lengths else 0
+        distance = DISTANCE_BASE[rng.choice(distances)] if distances else 0
+        if length and length <= left and distance <= len(out) and rng.random() < 0.5:
+            tokens.append((length, distance))
+            for _ in range(length):
+                out.append(out[-distance])
+        else:
+            byte = rng.choice(literals)
+            tokens.append(byte)
+            out.append(byte)
+    return tokens
+
+
+def sparse_code_chunk(rng, runs):
+    # Huffman tables that zlib's compressor never sends: one distance code, no distance code, a literal
+    # table of the end-of-block code alone, and the shortest table sizes
+    literals = list(RUN_HEADER) + rng.sample([value for value in range(256) if value not in RUN_HEADER], 20)
+    out = bytearray()
+    blocks = []
+    share = 514 * runs // 4
+
+    def literal_table(symbols, count=286):
+        sizes = [0] * count
+        for symbol, size in zip(symbols, balanced_lengths(len(symbols))):
+            sizes[symbol] = size
+        return sizes
+
+    # matches at distance 1 under a one-code distance table
+    tokens = run_tokens(rng, out, share, literals, [3, 10, 258], [0])
+    blocks.append(("dynamic", (tokens, literal_table(literals + [256, 257, 264, 285]), [1])))
+
+    # the end-of-block code alone, with no distance code
+    blocks.append(("dynamic", ([], [0] * 256 + [1], [0])))
+
+    # literals only, 257 literal lengths and one distance length of 0
+    tokens = run_tokens(rng, out, share, literals, [], [])
+    blocks.append(("dynamic", (tokens, literal_table(literals + [256], 257), [0])))
+
+    # one distance code at the far end of the table
+    tokens = run_tokens(rng, out, share, literals, [3, 258], [16])
+    distances = [0] * 17
+    distances[16] = 1
+    blocks.append(("dynamic", (tokens, literal_table(literals + [256, 257, 285]), distances)))
+
+    # the rest in a fixed-code block
+    tokens = run_tokens(rng, out, 514 * runs - len(out), literals, [3, 4, 100, 258], list(range(30)))
+    blocks.append(("fixed", tokens))
+    body = fixed_deflate(blocks)
+    assert zlib.decompressobj(-15).decompress(body) == bytes(out), "hand-made Deflate differs from zlib"
+    return body, len(out)
+
+
+@cocotb.test(timeout_time=10, timeout_unit="ms")
+async def test_edge_inflate_sparse_codes(dut):
+    env = await orc.make_env(dut, "test_edge_inflate_sparse_codes")
+    rng = env.rng
+    jobs = []
+    for runs in (4, 40):
+        body, size = sparse_code_chunk(rng, runs)
+        jobs.append(env.job(chunks.header(len(body), False) + body, 512 * runs, width=8, codec=CODEC_ZLIB,
+                            chunk_limit=size, label=f"one, none and end-of-block-only code tables, {runs} runs"))
+    await env.run(jobs)
+    for job in jobs:
+        expect(job)
+    await env.finish()
