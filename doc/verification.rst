@@ -111,7 +111,8 @@ Test plan
    * - Edge runs (``test_edge_patched``)
      - patches that reach or pass bit 63 (data width 64 with patches among them), eight-byte
        sign-magnitude bases at the extremes, a one-value run patched at index 0, 64-bit
-       entries with fillers out to index 511, 31 entries of 64 bits
+       entries with fillers out to index 511, 31 entries of 64 bits, the longest run (512
+       values of 64 bits, an eight-byte base and 31 entries of 64 bits) three times
    * - Edge counts (``test_edge_count_cut``)
      - a count ending after the first, middle, next-to-last and last value of each run type;
        a value too wide for the output at the count (``DEC_COUNT_OVER``) and just before it

@@ -177,6 +177,13 @@ def patched_cases(rng):
     add("64-bit entries to index 511", 8, 0, data, 56, 8, entries)
     entries = [(index and 16) << 56 | rng.getrandbits(56) for index in range(31)]
     add("31 entries of 64 bits", 8, -77, data, 56, 8, entries, signed=True)
+
+    # the longest run of all: 512 values of 64 bits, an eight-byte base and 31 entries of 64 bits
+    data = [rng.getrandbits(64) for _ in range(512)]
+    entries = [(index and 17) << 56 | rng.getrandbits(56) for index in range(31)]
+    run = rlev2.patched_base_run(64, -(SIGN64 - 1), data, 56, 8, entries, base_bytes=8)
+    assert len(run) == 4 + 8 + 512 * 8 + 31 * 8
+    cases.append(("longest patched run, three times", run * 3, 3 * 512, {}))
     return cases
 
 
