@@ -211,6 +211,9 @@ Test plan
      - hand-made dynamic-code blocks that zlib's compressor never sends: a one-code distance
        table, a block of the end-of-block code alone with no distance code, 257 literal
        lengths with one distance length of 0, a single distance code at the table's end
+   * - Edge runs (``test_edge_varints``)
+     - delta runs of one to 17 values whose base and delta-base varints are padded with zero
+       groups up to ten bytes or carry bits above bit 63 in a tenth byte, signed and unsigned
    * - Later releases
      - patched base with fillers, non-increasing patch indices and 35- to 40-bit patch
        entries at 32-bit output; the filter modes with operators at the bounds, chained

@@ -1591,3 +1591,48 @@ async def test_edge_inflate_sparse_codes(dut):
     for job in jobs:
         expect(job)
     await env.finish()
+
+
+def padded_varint(word, length, high=0):
+    # word in length groups of 7 bits, zero groups at the top; high lands above bit 63 in a tenth byte
+    out = bytearray()
+    for index in range(length):
+        group = word >> (7 * index) & 0x7F
+        if index == 9:
+            group = (word >> 63 & 1) | (high << 1 & 0x7E)
+        out.append(group | (0x80 if index < length - 1 else 0))
+    return bytes(out)
+
+
+@cocotb.test(timeout_time=5, timeout_unit="ms")
+async def test_edge_varints(dut):
+    env = await orc.make_env(dut, "test_edge_varints")
+    rng = env.rng
+    jobs = []
+
+    # delta runs whose varints carry zero groups at the top or bits above bit 63
+    for signed in (False, True):
+        stream = b""
+        count = 0
+        for number in range(40):
+            base = rng.getrandbits(rng.choice((5, 20, 40, 63, 64)))
+            delta_base = rng.randint(-1000, 1000)
+            base_code = rlev2.zigzag(base) if signed else base
+            need = max(1, -(-base_code.bit_length() // 7))
+            base_bytes = padded_varint(base_code, rng.randint(need, 10), rng.getrandbits(6) if number % 3 else 0)
+            step_code = rlev2.zigzag(delta_base)
+            need = max(1, -(-step_code.bit_length() // 7))
+            step_bytes = padded_varint(step_code, rng.randint(need, 10), rng.getrandbits(6))
+            values = rng.choice((1, 2, 3, 17))
+            deltas = [rng.getrandbits(6) for _ in range(max(0, values - 2))]
+            code = rlev2.code_of(8) if values > 2 else 0
+            header = (3 << 14 | code << 9 | (values - 1)).to_bytes(2, "big")
+            packed = rlev2.pack_bits(deltas, 8) if values > 2 else b""
+            stream += header + base_bytes + step_bytes + packed
+            count += values
+        jobs.append(env.job(stream, count, signed=signed,
+                            label=f"padded varints {'signed' if signed else 'unsigned'}"))
+    await env.run(jobs)
+    for job in jobs:
+        expect(job)
+    await env.finish()
