@@ -214,6 +214,9 @@ Test plan
    * - Edge runs (``test_edge_varints``)
      - delta runs of one to 17 values whose base and delta-base varints are padded with zero
        groups up to ten bytes or carry bits above bit 63 in a tenth byte, signed and unsigned
+   * - Edge aborts (``test_edge_abort_after_all``)
+     - abort-all with four jobs fetched and two queued, then an abort of a slot handed over
+       after it and waiting for ``ENABLE``, which is retired aborted while the next runs
    * - Later releases
      - patched base with fillers, non-increasing patch indices and 35- to 40-bit patch
        entries at 32-bit output; the filter modes with operators at the bounds, chained

@@ -1636,3 +1636,49 @@ async def test_edge_varints(dut):
     for job in jobs:
         expect(job)
     await env.finish()
+
+
+@cocotb.test(timeout_time=5, timeout_unit="ms")
+async def test_edge_abort_after_all(dut):
+    env = await orc.make_env(dut, "test_edge_abort_after_all", irq=orc.IRQ_IDLE)
+    rng = env.rng
+    env.mem.set_latency(read=300)
+
+    def small(label, values=400):
+        data, decoded = mixed_stream(rng, values, 32)
+        return env.job(data, len(decoded), width=32, label=label)
+
+    jobs = [small(f"before abort-all {number}") for number in range(6)]
+    await env.submit_all(jobs)
+
+    async def fetched(count):
+        while await env.read(orc.RING_HEAD) < count:
+            await ClockCycles(dut.clk, 4)
+    await env.watch(fetched(4), 3000, "four jobs fetched")
+    await env.write_ok(orc.ABORT, orc.ABORT_ALL)
+    for job in jobs:
+        job.outcomes = [env.aborted()]
+    for job in jobs[4:]:
+        job.windows = {orc.WID_RECORD: job.windows[orc.WID_RECORD]}
+
+    # slots handed over after abort-all wait for ENABLE, and an abort marks one of them
+    late = [small("late, aborted while it waits"), small("late, run")]
+    await env.submit_all(late)
+    for job in jobs:
+        await env.wait_job(job)
+        env.check(job)
+    await env.wait_idle()
+    await env.write_ok(orc.IRQ_STATUS, orc.IRQ_IDLE)
+    await env.write_ok(orc.ABORT, late[0].index)
+    late[0].outcomes = [env.aborted()]
+    late[0].windows = {orc.WID_RECORD: late[0].windows[orc.WID_RECORD]}
+    assert await env.read(orc.ABORT_INFO) == 0, "abort of a slot handed over after abort-all flagged as ignored"
+    await ClockCycles(dut.clk, 100)
+    seen = [await env.read(address) for address in (orc.STATUS, orc.RING_DONE)]
+    if seen[1] == late[0].index:
+        assert seen[0] & 1 == 0, f"STATUS {seen[0]:#x} reads idle while ring slot {late[0].index} is marked"
+    await env.enable()
+    for job in late:
+        await env.wait_job(job)
+        env.check(job)
+    await env.finish()
