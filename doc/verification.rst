@@ -124,7 +124,8 @@ Test plan
    * - Edge bitmaps (``test_edge_bitmap_capacity``)
      - bitmap-in with every bit set and none for counts 17 to 24 over a bitmap-out window
        holding the inverse, capacity equal to the selected bytes and one byte short in each
-       filter mode and width, nothing selected into a capacity of 0, predicate count 0
+       filter mode and width, bitmap and output windows across a 4 KiB page, nothing
+       selected into a capacity of 0, predicate count 0
    * - Edge streams (``test_edge_stream_ends``)
      - streams ending on a beat, starting at a page's last byte and ending one byte into a
        page; one-byte chunks up to a page end; stored and compressed chunks at a chunk-size
@@ -175,7 +176,7 @@ Test plan
    * - Edge inflate (``test_edge_inflate_strategies``)
      - zlib's default strategy at levels 1 and 9 and its filtered, Huffman-only, RLE and
        fixed strategies at level 9, on Fibonacci-weighted bytes, random bytes and a column,
-       and stored Deflate blocks of 65,535 bytes
+       and a stored Deflate block of 65,535 bytes
    * - Edge inflate (``test_edge_inflate_longest_codes``)
      - hand-made dynamic-code Deflate with literal and length codes of every length from 1
        to 15 bits, under code-length codes of 4 bits and of 2 to 7 bits

@@ -1082,9 +1082,9 @@ async def test_edge_inflate_strategies(dut):
                                     codec=CODEC_ZLIB, chunk_limit=max(len(body), len(data)),
                                     label=f"{name}, {strategy}, level {level}"))
 
-    # stored Deflate blocks of the largest length
+    # a stored Deflate block of the largest length, 65,535 bytes
     data = direct_bytes(rng.randbytes(512 * 140))
-    body = chunks.deflate(data, 0)
+    body = fixed_deflate([("stored", data[:0xFFFF]), ("stored", data[0xFFFF:])])
     jobs.append(env.job(chunks.header(len(body), False) + body, len(rlev2.decode(data, False).values), width=8,
                         codec=CODEC_ZLIB, chunk_limit=len(body), label=f"stored Deflate blocks, {len(data)} bytes"))
     await env.run(jobs)
