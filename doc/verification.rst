@@ -100,6 +100,124 @@ Test plan
        over 64 bits, cut runs and wrong counts; windows, streams and records ending at
        2^40. Every written byte is checked against the model as it is written. Stored
        cases are in ``dv/tests/cases``.
+   * - Edge runs (``test_edge_repeats``)
+     - short repeats of 3 and 10 values at every value byte count, at the top and bottom of
+       each count and padded to 8 bytes, signed and unsigned, at every output width
+   * - Edge runs (``test_edge_run_lengths``)
+     - direct runs of one value at every width code and of 512 values at widths 1, 2, 4, 24
+       and 64; delta runs of 3, 4, 40 and 512 values at every width code with delta bases
+       of 0, 1, -1, 2^63 - 1 and -2^63; fixed deltas at the same bases; delta runs of one
+       and two values with a width code and a ten-byte delta base
+   * - Edge runs (``test_edge_patched``)
+     - patches that reach or pass bit 63 (data width 64 with patches among them), eight-byte
+       sign-magnitude bases at the extremes, a one-value run patched at index 0, 64-bit
+       entries with fillers out to index 511, 31 entries of 64 bits, the longest run (512
+       values of 64 bits, an eight-byte base and 31 entries of 64 bits) three times
+   * - Edge counts (``test_edge_count_cut``)
+     - a count ending after the first, middle, next-to-last and last value of each run type;
+       a value too wide for the output at the count (``DEC_COUNT_OVER``) and just before it
+       (``DEC_WIDTH``)
+   * - Edge predicates (``test_edge_predicate``)
+     - every operator against bounds whose low bits match a value but whose upper bits lie
+       outside the output width, equal bounds and crossed bounds, at every output width,
+       signed and unsigned
+   * - Edge bitmaps (``test_edge_bitmap_capacity``)
+     - bitmap-in with every bit set and none for counts 17 to 24 over a bitmap-out window
+       holding the inverse, capacity equal to the selected bytes and one byte short in each
+       filter mode and width, bitmap and output windows across a 4 KiB page, nothing
+       selected into a capacity of 0, predicate count 0
+   * - Edge streams (``test_edge_stream_ends``)
+     - streams ending on a beat, starting at a page's last byte and ending one byte into a
+       page; one-byte chunks up to a page end; stored and compressed chunks at a chunk-size
+       limit of 1,000 and one below; a stored Deflate block whose body equals the limit;
+       compressed chunks that inflate to nothing
+   * - Edge offsets (``test_edge_chunk_offsets``)
+     - ``DEC_WIDTH``, ``DEC_COUNT_OVER``, ``HDR_TRUNCATED`` and ``HDR_VARINT`` on a run whose
+       header is a chunk's last byte, follows an empty chunk or sits alone in a chunk;
+       ``DEC_COUNT_SHORT`` with empty chunks after the data
+   * - Edge aborts (``test_edge_abort_phases``)
+     - abort of a draining job (ignored and flagged), abort mid-output followed by a second
+       abort of the same job (ignored and flagged), abort of a bitmap job waiting for the B
+       responses of the job before it
+   * - Edge ring (``test_edge_ring_wrap``)
+     - three rounds of 15 queued jobs across the ring wrap, mixing done, count over and
+       short, undefined codec, capacity short, cut streams and aborts of queued slots
+   * - Edge windows (``test_edge_window_sums``)
+     - stream and output windows ending at 2^40 and one byte past it, lengths and capacities
+       whose sums carry out of the low address word, bitmap windows of counts near 2^32
+       whose byte length needs 30 bits, bitmaps of 512 and 513 rows at 2^40 - 64; a
+       chunk-size limit, operators and bitmap addresses that the job's codec or mode does
+       not use, set out of range
+   * - Edge windows (``test_edge_carry``)
+     - stream, output and both bitmap windows across a multiple of 2^32, codec none and zlib
+   * - Edge noise (``test_edge_noisy``)
+     - the runs of the three edge-run tests and the count tests, codec none and zlib, shuffled,
+       under random latency, interleaved read data and stalls on every channel
+   * - Edge ends (``test_edge_trailing``)
+     - the count reached exactly, then a cut run, a varint over ten bytes, a whole run, empty
+       chunks, a cut chunk header, a chunk over the limit or past the end, a compressed chunk
+       of nothing or a bad compressed chunk; a count ending at a patched index
+   * - Edge jobs (``test_edge_tiny_jobs``)
+     - 160 jobs of zero to three values, rejected descriptors and bitmap modes drawn at random,
+       under random write latency and stalls
+   * - Edge selection (``test_edge_select_patterns``)
+     - bitmap-in patterns that select a beat's worth of values less or more than one at each
+       output width, over direct runs and over short repeats
+   * - Edge aborts (``test_edge_abort_writer``)
+     - abort of a bitmap writer with its output bursts in flight and a bitmap reader waiting
+       behind it, then abort-all in the same state and a job handed over afterwards
+   * - Edge status (``test_edge_idle_marked``)
+     - ``STATUS`` with four slots handed over while ``ENABLE`` is 0, then with the third of
+       them marked by an abort
+   * - Edge inflate (``test_edge_inflate_codes``)
+     - hand-made fixed-code Deflate with every length and distance code, distances up to
+       32,768, stored blocks of 0 to 40 bytes between the fixed-code blocks, alone, behind a
+       stored chunk and twice in a row, and with a chunk-size limit one byte short
+   * - Edge inflate (``test_edge_inflate_strategies``)
+     - zlib's default strategy at levels 1 and 9 and its filtered, Huffman-only, RLE and
+       fixed strategies at level 9, on Fibonacci-weighted bytes, random bytes and a column,
+       and a stored Deflate block of 65,535 bytes
+   * - Edge inflate (``test_edge_inflate_longest_codes``)
+     - hand-made dynamic-code Deflate with literal and length codes of every length from 1
+       to 15 bits, under code-length codes of 4 bits and of 2 to 7 bits
+   * - Edge counts (``test_edge_long_jobs``)
+     - 2^17 + 5 values in fixed-delta runs, alone, with the count at 2^17 and in predicate
+       AND bitmap mode; a value too wide past 76 KB of decoded data, codec none and zlib; a
+       chunk past the end past 77 KB of stream
+   * - Edge bitmaps (``test_edge_bitmap_from_output``)
+     - a chain of four jobs under slow write responses, each after the first reading the
+       output bytes of the job before it as its bitmap-in
+   * - Edge aborts (``test_edge_abort_sweep``)
+     - abort-one of a small job at every delay from 0 to 159 cycles after its hand-over and
+       every 10 cycles to 410, the record aborted exactly when ``ABORT_INFO`` stays clear
+   * - Edge ring (``test_edge_ring_ownership``)
+     - 15 slots handed over across the ring wrap, ``RING_TAIL`` writes that would empty the
+       ring or move it back, ring word writes to free and owned slots, and a slot whose
+       record is written but not yet answered
+   * - Edge bus errors (``test_edge_bus_errors``)
+     - ``RRESP`` errors on an inflate engine's read, on the last stream beat and on a
+       bitmap-in read, and a ``BRESP`` error on the last bitmap-out burst, each between zlib
+       neighbours that must stay byte-exact
+   * - Edge chunks (``test_edge_compressed_straddle``)
+     - runs of every type, signed, split between two compressed chunks at each of the first
+       89 byte positions
+   * - Edge streams (``test_edge_small_streams``)
+     - short repeats of 2 to 9 bytes at every offset that straddles a beat or a 4 KiB page,
+       and the same streams one byte short
+   * - Edge inflate (``test_edge_inflate_length_repeats``)
+     - hand-made dynamic-code Deflate whose code-length repeats (a run of zeros, and a
+       repeat of the previous length) run from the literal and length lengths into the
+       distance lengths
+   * - Edge inflate (``test_edge_inflate_sparse_codes``)
+     - hand-made dynamic-code blocks that zlib's compressor never sends: a one-code distance
+       table, a block of the end-of-block code alone with no distance code, 257 literal
+       lengths with one distance length of 0, a single distance code at the table's end
+   * - Edge runs (``test_edge_varints``)
+     - delta runs of one to 17 values whose base and delta-base varints are padded with zero
+       groups up to ten bytes or carry bits above bit 63 in a tenth byte, signed and unsigned
+   * - Edge aborts (``test_edge_abort_after_all``)
+     - abort-all with four jobs fetched and two queued, then an abort of a slot handed over
+       after it and waiting for ``ENABLE``, which is retired aborted while the next runs
    * - Later releases
      - patched base with fillers, non-increasing patch indices and 35- to 40-bit patch
        entries at 32-bit output; the filter modes with operators at the bounds, chained
