@@ -17,8 +17,6 @@ module hw_stg_sva #(
     input logic [8:0] pl_ready,
     input logic [9*8-1:0] pl_bytes,
     input logic [8:0] pl_last,
-    input logic [8:0] skid_valid,
-    input logic [8:0] skid_ready,
     input logic sb_valid,
     input logic sb_ready,
     input logic [511:0] sb_data,
@@ -176,10 +174,12 @@ module hw_stg_sva #(
   assert property (@(posedge clk) disable iff (!rst_n) stg_ecc_fixed |-> stg_busy[stg_ecc_fixed_slot]);
 
   // producers and order-queue pushes
-  a_skid_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) (skid_ready & ~skid_valid) == '0);
-  a_skid_one :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(skid_ready));
+  // a producer just taken is awarded again before its next line is seen
+  a_ready_offered :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (pl_ready & ~pl_valid & ~$past(pl_valid & pl_ready)) == '0);
+  a_ready_one :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(pl_ready));
   a_pl_absent :
   assert property (@(posedge clk) disable iff (!rst_n) (pl_ready >> (ENGINES + 1)) == '0);
   a_oq_hold :

@@ -85,104 +85,95 @@ module hw_stg #(
   localparam ALLOC_CNT_W = PAGE_W + 1;
   localparam CHECK_W = HW_ECC_WORDS * HW_ECC_CHECK_W;
 
-  localparam SKID_W = HW_LINE_W + HW_LINE_BYTES_W + 1;
-
   // reads use bank stg_phase and writes the other one
-  reg                                     stg_phase;
-
-  // producer lines behind the slices
-  wire [                HW_PRODUCERS-1:0] skid_valid;
-  wire [                HW_PRODUCERS-1:0] skid_ready;
-  wire [      HW_PRODUCERS*HW_LINE_W-1:0] skid_data;
-  wire [HW_PRODUCERS*HW_LINE_BYTES_W-1:0] skid_bytes;
-  wire [                HW_PRODUCERS-1:0] skid_last;
+  reg                        stg_phase;
 
   // order queue
-  wire                                    oq_push_chunk;
-  wire [                        OQ_W-1:0] oq_push_entry;
-  wire [                   HW_PROD_W-1:0] oq_push_producer;
-  wire                                    oq_head_valid;
-  wire [                        OQ_W-1:0] oq_head_entry;
-  wire [                   HW_SLOT_W-1:0] oq_head_slot;
-  wire                                    oq_head_eoj;
-  wire                                    oq_head_dead;
-  wire                                    oq_head_done;
-  wire [                  LINE_CNT_W-1:0] oq_head_written;
-  wire [                 ALLOC_CNT_W-1:0] oq_head_alloc;
-  wire [                      PAGE_W-1:0] oq_head_first_page;
-  wire [             HW_LINE_BYTES_W-1:0] oq_head_last_bytes;
-  wire [                    OQ_DEPTH-1:0] oq_entry_dead;
-  wire [                   HW_SOFF_W-1:0] oq_hdr_rdata;
-  wire [                    HW_SLOTS-1:0] oq_slot_busy;
+  wire                       oq_push_chunk;
+  wire [           OQ_W-1:0] oq_push_entry;
+  wire [      HW_PROD_W-1:0] oq_push_producer;
+  wire                       oq_head_valid;
+  wire [           OQ_W-1:0] oq_head_entry;
+  wire [      HW_SLOT_W-1:0] oq_head_slot;
+  wire                       oq_head_eoj;
+  wire                       oq_head_dead;
+  wire                       oq_head_done;
+  wire [     LINE_CNT_W-1:0] oq_head_written;
+  wire [    ALLOC_CNT_W-1:0] oq_head_alloc;
+  wire [         PAGE_W-1:0] oq_head_first_page;
+  wire [HW_LINE_BYTES_W-1:0] oq_head_last_bytes;
+  wire [       OQ_DEPTH-1:0] oq_entry_dead;
+  wire [      HW_SOFF_W-1:0] oq_hdr_rdata;
+  wire [       HW_SLOTS-1:0] oq_slot_busy;
 
   // pages
-  wire                                    wr_alloc_a;
-  wire [                      PAGE_W-1:0] pg_alloc_page;
-  wire [                        PAGE_W:0] pg_free_count;
-  wire [                      PAGE_W-1:0] pg_walk_next;
+  wire                       wr_alloc_a;
+  wire [         PAGE_W-1:0] pg_alloc_page;
+  wire [           PAGE_W:0] pg_free_count;
+  wire [         PAGE_W-1:0] pg_walk_next;
 
   // writers
-  wire                                    wr_ram_valid_b;
-  wire                                    wr_ram_bank_b;
-  wire [                      PAGE_W+1:0] wr_ram_addr_b;
-  wire [                   HW_LINE_W-1:0] wr_ram_data_b;
-  wire                                    wr_upd_valid_b;
-  wire [                        OQ_W-1:0] wr_upd_entry_b;
-  wire                                    wr_upd_written_b;
-  wire                                    wr_upd_done_b;
-  wire [             HW_LINE_BYTES_W-1:0] wr_upd_last_bytes_b;
-  wire                                    wr_upd_alloc_b;
-  wire                                    wr_upd_first_b;
-  wire [                      PAGE_W-1:0] wr_upd_page_b;
-  wire                                    wr_link_we_b;
-  wire [                      PAGE_W-1:0] wr_link_page_b;
-  wire [                      PAGE_W-1:0] wr_link_next_b;
+  wire                       wr_ram_valid_b;
+  wire                       wr_ram_bank_b;
+  wire [         PAGE_W+1:0] wr_ram_addr_b;
+  wire [      HW_LINE_W-1:0] wr_ram_data_b;
+  wire                       wr_upd_valid_b;
+  wire [           OQ_W-1:0] wr_upd_entry_b;
+  wire                       wr_upd_written_b;
+  wire                       wr_upd_done_b;
+  wire [HW_LINE_BYTES_W-1:0] wr_upd_last_bytes_b;
+  wire                       wr_upd_alloc_b;
+  wire                       wr_upd_first_b;
+  wire [         PAGE_W-1:0] wr_upd_page_b;
+  wire                       wr_link_we_b;
+  wire [         PAGE_W-1:0] wr_link_page_b;
+  wire [         PAGE_W-1:0] wr_link_next_b;
 
   // reader
-  wire                                    rd_pop;
-  wire                                    rd_hdr_re;
-  wire [                        OQ_W-1:0] rd_hdr_entry;
-  wire [                      PAGE_W-1:0] rd_walk_page;
-  wire                                    rd_free;
-  wire [                      PAGE_W-1:0] rd_free_page;
-  wire                                    rd_issue_r0;
-  wire [                   HW_SLOT_W-1:0] rd_issue_slot_r0;
-  wire                                    rd_ram_valid_r1;
-  wire                                    rd_ram_bank_r1;
-  wire [                      PAGE_W+1:0] rd_ram_addr_r1;
-  wire                                    rd_ram_bank_r2;
-  wire [                   HW_LINE_W-1:0] ram_rd_line;
-  wire [                     CHECK_W-1:0] ram_rd_check;
-  wire                                    rd_line_valid_r2;
-  wire [                   HW_LINE_W-1:0] rd_line_data_r2;
-  wire [                     CHECK_W-1:0] rd_line_check_r2;
-  wire [                   HW_SLOT_W-1:0] rd_line_slot_r2;
-  wire                                    rd_line_eoj_r2;
-  wire [             HW_LINE_BYTES_W-1:0] rd_line_bytes_r2;
-  wire [                   HW_SOFF_W-1:0] rd_line_chunk_off_r2;
-  wire [                   HW_DOFF_W-1:0] rd_line_dec_off_r2;
+  wire                       rd_pop;
+  wire                       rd_hdr_re;
+  wire [           OQ_W-1:0] rd_hdr_entry;
+  wire [         PAGE_W-1:0] rd_walk_page;
+  wire                       rd_free;
+  wire [         PAGE_W-1:0] rd_free_page;
+  wire                       rd_issue_r0;
+  wire [      HW_SLOT_W-1:0] rd_issue_slot_r0;
+  wire                       rd_ram_valid_r1;
+  wire                       rd_ram_bank_r1;
+  wire [         PAGE_W+1:0] rd_ram_addr_r1;
+  wire                       rd_ram_bank_r2;
+  wire [      HW_LINE_W-1:0] ram_rd_line;
+  wire [        CHECK_W-1:0] ram_rd_check;
+  wire                       rd_line_valid_r2;
+  wire [      HW_LINE_W-1:0] rd_line_data_r2;
+  wire [        CHECK_W-1:0] rd_line_check_r2;
+  wire [      HW_SLOT_W-1:0] rd_line_slot_r2;
+  wire                       rd_line_eoj_r2;
+  wire [HW_LINE_BYTES_W-1:0] rd_line_bytes_r2;
+  wire [      HW_SOFF_W-1:0] rd_line_chunk_off_r2;
+  wire [      HW_DOFF_W-1:0] rd_line_dec_off_r2;
 
   // secded decoders
-  wire                                    ecc_line_valid_r3;
-  wire                                    ecc_line_valid_r4;
-  wire [                   HW_LINE_W-1:0] ecc_line_data_r4;
-  wire [                   HW_SLOT_W-1:0] ecc_line_slot_r4;
-  wire                                    ecc_line_eoj_r4;
-  wire [             HW_LINE_BYTES_W-1:0] ecc_line_bytes_r4;
-  wire [                   HW_SOFF_W-1:0] ecc_line_chunk_off_r4;
-  wire [                   HW_DOFF_W-1:0] ecc_line_dec_off_r4;
-  wire                                    ecc_line_fail_r4;
-  wire                                    ecc_line_fail_high_r4;
-  wire                                    ecc_hold;
-  wire [                    HW_SLOTS-1:0] ecc_slot_busy;
+  wire                       ecc_line_valid_r3;
+  wire                       ecc_line_valid_r4;
+  wire [      HW_LINE_W-1:0] ecc_line_data_r4;
+  wire [      HW_SLOT_W-1:0] ecc_line_slot_r4;
+  wire                       ecc_line_eoj_r4;
+  wire [HW_LINE_BYTES_W-1:0] ecc_line_bytes_r4;
+  wire [      HW_SOFF_W-1:0] ecc_line_chunk_off_r4;
+  wire [      HW_DOFF_W-1:0] ecc_line_dec_off_r4;
+  wire                       ecc_line_fail_r4;
+  wire                       ecc_line_fail_high_r4;
+  wire                       ecc_hold;
+  wire [       HW_SLOTS-1:0] ecc_slot_busy;
 
   // output
-  wire [                         OUT_W:0] out_count;
-  wire [                    HW_SLOTS-1:0] out_slot_busy;
-  wire                                    out_err_valid;
-  wire [                   HW_SLOT_W-1:0] out_err_slot;
-  wire [                   HW_SOFF_W-1:0] out_err_soff;
-  wire [                   HW_DOFF_W-1:0] out_err_doff;
+  wire [            OUT_W:0] out_count;
+  wire [       HW_SLOTS-1:0] out_slot_busy;
+  wire                       out_err_valid;
+  wire [      HW_SLOT_W-1:0] out_err_slot;
+  wire [      HW_SOFF_W-1:0] out_err_soff;
+  wire [      HW_DOFF_W-1:0] out_err_doff;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -191,42 +182,6 @@ module hw_stg #(
       stg_phase <= !stg_phase;
     end
   end
-
-  genvar p;
-
-  // one register slice per producer, so that pl_ready comes from a flop
-  generate
-    for (p = 0; p < HW_PRODUCERS; p = p + 1) begin : g_skid
-      if (p < PRODUCERS) begin : g_built
-        hw_skid #(
-            .WIDTH(SKID_W)
-        ) u_skid (
-            .clk(clk),
-            .rst_n(rst_n),
-            .in_valid(pl_valid[p]),
-            .in_ready(pl_ready[p]),
-            .in_data({
-              pl_last[p],
-              pl_bytes[p*HW_LINE_BYTES_W+:HW_LINE_BYTES_W],
-              pl_data[p*HW_LINE_W+:HW_LINE_W]
-            }),
-            .out_valid(skid_valid[p]),
-            .out_ready(skid_ready[p]),
-            .out_data({
-              skid_last[p],
-              skid_bytes[p*HW_LINE_BYTES_W+:HW_LINE_BYTES_W],
-              skid_data[p*HW_LINE_W+:HW_LINE_W]
-            })
-        );
-      end else begin : g_absent
-        assign pl_ready[p] = 1'b0;
-        assign skid_valid[p] = 1'b0;
-        assign skid_last[p] = 1'b0;
-        assign skid_bytes[p*HW_LINE_BYTES_W+:HW_LINE_BYTES_W] = {HW_LINE_BYTES_W{1'b0}};
-        assign skid_data[p*HW_LINE_W+:HW_LINE_W] = {HW_LINE_W{1'b0}};
-      end
-    end
-  endgenerate
 
   hw_stg_oq #(
       .OQ_DEPTH(OQ_DEPTH),
@@ -300,11 +255,11 @@ module hw_stg #(
   ) u_wr (
       .clk                (clk),
       .rst_n              (rst_n),
-      .pl_valid           (skid_valid),
-      .pl_ready           (skid_ready),
-      .pl_data            (skid_data),
-      .pl_bytes           (skid_bytes),
-      .pl_last            (skid_last),
+      .pl_valid           (pl_valid),
+      .pl_ready           (pl_ready),
+      .pl_data            (pl_data),
+      .pl_bytes           (pl_bytes),
+      .pl_last            (pl_last),
       .oq_push_chunk      (oq_push_chunk),
       .oq_push_entry      (oq_push_entry),
       .oq_push_producer   (oq_push_producer),

@@ -95,9 +95,16 @@ module hw_stg_wr #(
   // per-producer entry list, linked through the order queue index
   reg     [           OQ_W-1:0] wr_next_entry_q[ 0:OQ_DEPTH-1];
 
-  reg     [      PRODUCERS-1:0] wr_eligible_a;
   reg     [      PRODUCERS-1:0] wr_is_head_a;
+  reg     [      PRODUCERS-1:0] wr_page_ok_a;
+  reg     [      PRODUCERS-1:0] wr_wait_ok_a;
+  reg     [      PRODUCERS-1:0] wr_follow_ok_a;
+  wire    [      PRODUCERS-1:0] wr_eligible_a;
+  wire                          wr_roomy_a;
+  wire                          wr_any_page_a;
   wire    [      PRODUCERS-1:0] wr_pick_a;
+  wire    [      PRODUCERS-1:0] wr_award_a;
+  reg     [      PRODUCERS-1:0] wr_ready_q;
   wire    [      PRODUCERS-1:0] wr_grant_a;
   wire                          wr_fire_a;
 
@@ -115,32 +122,59 @@ module hw_stg_wr #(
   integer                       p;
   integer                       i;
 
-  // eligibility
+  // pages left after this cycle's allocation, frees ignored
+  assign wr_roomy_a = wr_alloc_a ? (pg_free_count > RESERVE_PAGES + 1'b1) :
+      (pg_free_count > RESERVE_PAGES);
+  assign wr_any_page_a = wr_alloc_a ? (pg_free_count > {{PAGE_W{1'b0}}, 1'b1}) :
+      (pg_free_count != {(PAGE_W + 1) {1'b0}});
+
+  // The award for the next cycle is registered into pl_ready, so every condition here must
+  // still hold then. A waiting line is awarded when its bank is written next cycle. A producer
+  // taken now is awarded again before its next line is seen, which keeps one producer at a line
+  // per cycle, so that line must be acceptable whatever it carries.
   always @(*) begin
     for (p = 0; p < PRODUCERS; p = p + 1) begin
       wr_is_head_a[p] = (wr_count_q[p] != {(OQ_W + 1) {1'b0}}) && oq_head_valid &&
           (wr_entry_q[p] == oq_head_entry);
-      wr_eligible_a[p] = pl_valid[p] && (wr_count_q[p] != {(OQ_W + 1) {1'b0}}) &&
+      wr_page_ok_a[p] = (wr_roomy_a || (wr_is_head_a[p] && wr_any_page_a)) &&
+          (wr_is_head_a[p] || (wr_taken_q[p] != CAP_PAGES));
+      wr_wait_ok_a[p] = pl_valid[p] && !wr_ready_q[p] && (wr_count_q[p] != {(OQ_W + 1) {1'b0}}) &&
           (oq_entry_dead[wr_entry_q[p]] ||
            (pl_bytes[p*HW_LINE_BYTES_W+:HW_LINE_BYTES_W] == {HW_LINE_BYTES_W{1'b0}}) ||
-           ((wr_line_q[p][0] != stg_phase) &&
-            ((wr_line_q[p] != 3'd0) ||
-             (((pg_free_count > RESERVE_PAGES) ||
-               (wr_is_head_a[p] && (pg_free_count != {(PAGE_W + 1) {1'b0}}))) &&
-              (wr_is_head_a[p] || (wr_taken_q[p] != CAP_PAGES))))));
+           ((wr_line_q[p][0] == stg_phase) && ((wr_line_q[p] != 3'd0) || wr_page_ok_a[p])));
+      wr_follow_ok_a[p] = wr_grant_a[p] && !pl_last[p] &&
+          (oq_entry_dead[wr_entry_q[p]] ||
+           ((pl_bytes[p*HW_LINE_BYTES_W+:HW_LINE_BYTES_W] != {HW_LINE_BYTES_W{1'b0}}) &&
+            ((wr_line_q[p] != 3'd7) || wr_page_ok_a[p])));
     end
   end
 
-  // round robin, starting above the last grant
+  assign wr_eligible_a = wr_wait_ok_a | wr_follow_ok_a;
+
+  // round robin, starting above the last award
   assign wr_pick_a = (|(wr_eligible_a & wr_above_q)) ? (wr_eligible_a & wr_above_q) : wr_eligible_a;
-  assign wr_grant_a = wr_pick_a & (~wr_pick_a + 1'b1);
-  assign wr_fire_a = |wr_grant_a;
+  assign wr_award_a = wr_pick_a & (~wr_pick_a + 1'b1);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_ready_q <= {PRODUCERS{1'b0}};
+      wr_above_q <= {PRODUCERS{1'b0}};
+    end else begin
+      wr_ready_q <= wr_award_a;
+      if (|wr_award_a) begin
+        wr_above_q <= ~(wr_award_a | (wr_award_a - 1'b1));
+      end
+    end
+  end
+
+  assign wr_grant_a = wr_ready_q & pl_valid[PRODUCERS-1:0];
+  assign wr_fire_a  = |wr_grant_a;
 
   generate
     if (PRODUCERS < HW_PRODUCERS) begin : g_unused
-      assign pl_ready = {{(HW_PRODUCERS - PRODUCERS) {1'b0}}, wr_grant_a};
+      assign pl_ready = {{(HW_PRODUCERS - PRODUCERS) {1'b0}}, wr_ready_q};
     end else begin : g_all
-      assign pl_ready = wr_grant_a;
+      assign pl_ready = wr_ready_q;
     end
   endgenerate
 
@@ -175,7 +209,6 @@ module hw_stg_wr #(
   // producer lists and page positions
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      wr_above_q <= {PRODUCERS{1'b0}};
       for (p = 0; p < PRODUCERS; p = p + 1) begin
         wr_count_q[p] <= {(OQ_W + 1) {1'b0}};
         wr_entry_q[p] <= {OQ_W{1'b0}};
@@ -185,9 +218,6 @@ module hw_stg_wr #(
         wr_taken_q[p] <= {CAP_W{1'b0}};
       end
     end else begin
-      if (wr_fire_a) begin
-        wr_above_q <= ~(wr_grant_a | (wr_grant_a - 1'b1));
-      end
       for (p = 0; p < PRODUCERS; p = p + 1) begin
         if (wr_grant_a[p] && wr_alloc_a) begin
           wr_page_q[p] <= pg_alloc_page;

@@ -31,6 +31,8 @@ module hw_stg_formal (
   localparam OQ_W = 2;
   localparam PRODUCERS = ENGINES + 1;
   localparam SLOTS_USED = 2;
+  localparam RESERVE = 2;
+  localparam PAGE_CAP = 32;
 
   logic                                                 rst_n;
   logic [             HW_SOFF_W-1:0]                    oq_hdr_off;
@@ -63,11 +65,7 @@ module hw_stg_formal (
   logic [             PRODUCERS-1:0]                    pl_waiting_q;
   logic [             PRODUCERS-1:0][HW_LINE_BYTES_W:0] pl_held_q;
   logic [            SLOTS_USED-1:0]                    kill_busy_q;
-  logic [             PRODUCERS-1:0]                    writer_close;
-  logic [             PRODUCERS-1:0]                    skid_out_valid;
-  logic [             PRODUCERS-1:0]                    skid_out_last;
-  logic [             PRODUCERS-1:0]                    skid_spare_valid;
-  logic [             PRODUCERS-1:0]                    skid_spare_last;
+  logic [             PRODUCERS-1:0]                    award_ok;
 
   // one reset cycle, then run
   always_ff @(posedge clk) reset_done_q <= 1'b1;
@@ -119,15 +117,13 @@ module hw_stg_formal (
   // open chunks per producer
   assign oq_push_kept = oq_valid && oq_ready && !oq_eoj && !job_kill[oq_slot];
   assign pl_close = pl_valid[PRODUCERS-1:0] & pl_ready[PRODUCERS-1:0] & pl_last[PRODUCERS-1:0];
-  assign writer_close = u_stg.skid_valid[PRODUCERS-1:0] & u_stg.skid_ready[PRODUCERS-1:0] &
-      u_stg.skid_last[PRODUCERS-1:0];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       producer_open_q <= '0;
     end else begin
       for (int p = 0; p < PRODUCERS; p++) begin
-        // the slice takes lines at once, so a chunk can close in the cycle its entry is pushed
+        // a push and the close of the previous chunk can share a cycle
         if (oq_push_kept && (oq_producer == HW_PROD_W'(p)))
           producer_open_q[p] <= producer_open_q[p] || !pl_close[p];
         else if (pl_close[p]) producer_open_q[p] <= 1'b0;
@@ -135,30 +131,30 @@ module hw_stg_formal (
     end
   end
 
-  // lines held in the producers' register slices
-  localparam SKID_LAST = HW_LINE_W + HW_LINE_BYTES_W;
-
-  generate
-    for (genvar p = 0; p < PRODUCERS; p++) begin : g_skid_view
-      assign skid_out_valid[p] = u_stg.g_skid[p].g_built.u_skid.out_valid_q;
-      assign skid_out_last[p] = u_stg.g_skid[p].g_built.u_skid.out_data_q[SKID_LAST];
-      assign skid_spare_valid[p] = u_stg.g_skid[p].g_built.u_skid.spare_valid;
-      assign skid_spare_last[p] = u_stg.g_skid[p].g_built.u_skid.spare_data_q[SKID_LAST];
+  // An award is registered a cycle ahead, so the writer's conditions for the line it takes must
+  // already hold. A line that waited is known, a line that follows a taken one is not.
+  always_comb begin
+    for (int p = 0; p < PRODUCERS; p++) begin
+      automatic logic [OQ_W-1:0] entry = u_stg.u_wr.wr_entry_q[p];
+      automatic logic head = u_stg.oq_head_valid && (entry == u_stg.oq_head_entry);
+      automatic logic [PAGE_W:0] free = u_stg.pg_free_count;
+      award_ok[p] = !u_stg.u_wr.wr_ready_q[p] ||
+          ((u_stg.u_wr.wr_count_q[p] != '0) &&
+           (u_stg.oq_entry_dead[entry] || (pl_waiting_q[p] && (pl_held_q[p][HW_LINE_BYTES_W:1] == '0)) ||
+            ((u_stg.u_wr.wr_line_q[p][0] != u_stg.stg_phase) &&
+             ((u_stg.u_wr.wr_line_q[p] != '0) ||
+              (((free > RESERVE) || (head && (free != '0))) &&
+               (head || (u_stg.u_wr.wr_taken_q[p] != PAGE_CAP)))))));
     end
-  endgenerate
+  end
 
   // harness state against the design
   always_comb begin
-    harness_ok = 1'b1;
+    harness_ok = ((u_stg.u_wr.wr_ready_q & (u_stg.u_wr.wr_ready_q - 1'b1)) == '0);
     for (int p = 0; p < PRODUCERS; p++) begin
-      // a chunk stays open in the writer until its last line leaves the slice
-      harness_ok &= (u_stg.u_wr.wr_count_q[p] == (OQ_W + 1)'(producer_open_q[p]) +
-                     (OQ_W + 1)'(skid_out_valid[p] && skid_out_last[p]) +
-                     (OQ_W + 1)'(skid_spare_valid[p] && skid_spare_last[p]));
-      harness_ok &= !skid_spare_valid[p] || skid_out_valid[p];
-      harness_ok &= !skid_out_valid[p] || skid_out_last[p] || producer_open_q[p] ||
-          (skid_spare_valid[p] && skid_spare_last[p]);
-      harness_ok &= !skid_spare_valid[p] || skid_spare_last[p] || producer_open_q[p];
+      // a chunk stays open in the writer until its last line is taken
+      harness_ok &= (u_stg.u_wr.wr_count_q[p] == (OQ_W + 1)'(producer_open_q[p]));
+      harness_ok &= award_ok[p];
     end
     for (int e = 0; e < OQ_DEPTH; e++) begin
       if (OQ_W'(OQ_W'(e) - u_stg.u_oq.oq_head_q) < u_stg.u_oq.oq_count_q) begin
@@ -189,11 +185,11 @@ module hw_stg_formal (
   assume property (@(posedge clk) disable iff (!rst_n) !oq_valid || (oq_slot < SLOTS_USED));
   m_oq_producer :
   assume property (@(posedge clk) disable iff (!rst_n) !oq_valid || oq_eoj || (oq_producer < PRODUCERS));
-  // one chunk per producer in the writer at a time, counted from the writer's side of the slice
+  // one chunk per producer in the writer at a time
   m_oq_one_open :
   assume property (@(posedge clk) disable iff (!rst_n)
       !oq_valid || oq_eoj || (u_stg.u_wr.wr_count_q[oq_producer] == '0) ||
-      ((u_stg.u_wr.wr_count_q[oq_producer] == 1) && writer_close[oq_producer]));
+      ((u_stg.u_wr.wr_count_q[oq_producer] == 1) && pl_close[oq_producer]));
 
   // kill held until the slot is idle
   m_kill_unused :
