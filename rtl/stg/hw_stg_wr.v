@@ -96,7 +96,11 @@ module hw_stg_wr #(
   reg     [           OQ_W-1:0] wr_next_entry_q[ 0:OQ_DEPTH-1];
 
   reg     [      PRODUCERS-1:0] wr_is_head_a;
+  reg     [      PRODUCERS-1:0] wr_push_a;
   reg     [      PRODUCERS-1:0] wr_page_ok_a;
+  reg     [      PRODUCERS-1:0] wr_dead_a;
+  reg     [      PRODUCERS-1:0] wr_empty_a;
+  wire                          wr_fresh_ok_a;
   reg     [      PRODUCERS-1:0] wr_wait_ok_a;
   reg     [      PRODUCERS-1:0] wr_follow_ok_a;
   wire    [      PRODUCERS-1:0] wr_eligible_a;
@@ -128,24 +132,41 @@ module hw_stg_wr #(
   assign wr_any_page_a = wr_alloc_a ? (pg_free_count > {{PAGE_W{1'b0}}, 1'b1}) :
       (pg_free_count != {(PAGE_W + 1) {1'b0}});
 
+  // the first line of a chunk is even, so it needs a write on bank 0 and a page next cycle
+  assign wr_fresh_ok_a = !stg_phase && wr_roomy_a;
+
   // The award for the next cycle is registered into pl_ready, so every condition here must
-  // still hold then. A waiting line is awarded when its bank is written next cycle. A producer
-  // taken now is awarded again before its next line is seen, which keeps one producer at a line
-  // per cycle, so that line must be acceptable whatever it carries.
+  // still hold then. A waiting line is awarded in the cycle before its bank takes writes. A
+  // producer taken now is awarded again before its next line is seen, which keeps one producer
+  // at a line per cycle, so that line must be acceptable whatever it carries.
   always @(*) begin
     for (p = 0; p < PRODUCERS; p = p + 1) begin
       wr_is_head_a[p] = (wr_count_q[p] != {(OQ_W + 1) {1'b0}}) && oq_head_valid &&
           (wr_entry_q[p] == oq_head_entry);
+      wr_push_a[p] = oq_push_chunk && (oq_push_producer == p[HW_PROD_W-1:0]);
       wr_page_ok_a[p] = (wr_roomy_a || (wr_is_head_a[p] && wr_any_page_a)) &&
           (wr_is_head_a[p] || (wr_taken_q[p] != CAP_PAGES));
-      wr_wait_ok_a[p] = pl_valid[p] && !wr_ready_q[p] && (wr_count_q[p] != {(OQ_W + 1) {1'b0}}) &&
-          (oq_entry_dead[wr_entry_q[p]] ||
-           (pl_bytes[p*HW_LINE_BYTES_W+:HW_LINE_BYTES_W] == {HW_LINE_BYTES_W{1'b0}}) ||
-           ((wr_line_q[p][0] == stg_phase) && ((wr_line_q[p] != 3'd0) || wr_page_ok_a[p])));
-      wr_follow_ok_a[p] = wr_grant_a[p] && !pl_last[p] &&
-          (oq_entry_dead[wr_entry_q[p]] ||
-           ((pl_bytes[p*HW_LINE_BYTES_W+:HW_LINE_BYTES_W] != {HW_LINE_BYTES_W{1'b0}}) &&
-            ((wr_line_q[p] != 3'd7) || wr_page_ok_a[p])));
+      wr_dead_a[p] = oq_entry_dead[wr_entry_q[p]];
+      wr_empty_a[p] = (pl_bytes[p*HW_LINE_BYTES_W+:HW_LINE_BYTES_W] == {HW_LINE_BYTES_W{1'b0}});
+
+      // a line held since an earlier cycle, also one whose chunk is pushed now
+      if (wr_count_q[p] != {(OQ_W + 1) {1'b0}}) begin
+        wr_wait_ok_a[p] = wr_dead_a[p] || wr_empty_a[p] ||
+            ((wr_line_q[p][0] == stg_phase) && ((wr_line_q[p] != 3'd0) || wr_page_ok_a[p]));
+      end else begin
+        wr_wait_ok_a[p] = wr_push_a[p] && (wr_empty_a[p] || wr_fresh_ok_a);
+      end
+      wr_wait_ok_a[p] = wr_wait_ok_a[p] && pl_valid[p] && !wr_ready_q[p];
+
+      // the line after the one taken now, in the same chunk or the first of the next one
+      if (!pl_last[p]) begin
+        wr_follow_ok_a[p] = wr_dead_a[p] ||
+            (!wr_empty_a[p] && ((wr_line_q[p] != 3'd7) || wr_page_ok_a[p]));
+      end else begin
+        wr_follow_ok_a[p] = wr_fresh_ok_a &&
+            ((wr_count_q[p] > {{OQ_W{1'b0}}, 1'b1}) || wr_push_a[p]);
+      end
+      wr_follow_ok_a[p] = wr_follow_ok_a[p] && wr_grant_a[p];
     end
   end
 
