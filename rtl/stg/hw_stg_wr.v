@@ -199,7 +199,8 @@ module hw_stg_wr #(
     end
   endgenerate
 
-  // granted producer
+  // Lines are selected by the award alone, which keeps pl_valid out of the wide mux. With no
+  // line offered nothing is loaded, since every use is qualified by wr_fire_a.
   always @(*) begin
     wr_sel_entry_a = {OQ_W{1'b0}};
     wr_sel_page_a  = {PAGE_W{1'b0}};
@@ -210,7 +211,7 @@ module hw_stg_wr #(
     wr_sel_last_a  = 1'b0;
     wr_sel_data_a  = {HW_LINE_W{1'b0}};
     for (p = 0; p < PRODUCERS; p = p + 1) begin
-      if (wr_grant_a[p]) begin
+      if (wr_ready_q[p]) begin
         wr_sel_entry_a = wr_sel_entry_a | wr_entry_q[p];
         wr_sel_page_a  = wr_sel_page_a | wr_page_q[p];
         wr_sel_line_a  = wr_sel_line_a | wr_line_q[p];
