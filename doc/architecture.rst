@@ -47,7 +47,9 @@ outputs through logic and each unit can be timed against its port budget alone. 
 channel's ready would otherwise depend on the same cycle's valid, kill or downstream ready,
 the receiving unit takes the channel through a two-entry register slice (``hw_skid``),
 which runs at full rate and costs one cycle of latency. A token of a killed job that is
-already in a slice is still presented, and its receiver drops it by its slot. ``make elab``
+already in a slice is still presented, and its receiver drops it by its slot. Staging is
+the one receiver without a slice: its writer decides a cycle ahead which producer it will
+take and drives ``pl_ready`` from that register (see Staging). ``make elab``
 checks the rule on every unit with Yosys (``scripts/boundary.ys``).
 
 Job configuration
@@ -174,7 +176,17 @@ no line may follow them.
 Pages are 1 KiB (eight lines) from a pool of 256 with a free list and a next-page link per
 page. A producer takes a page when its current page is full. When the pool is down to the
 two-page head reserve only the producer of the head entry may take a page. A producer whose
-entry is not the head may hold at most 32 pages. The staging RAM is two one-port banks
+entry is not the head may hold at most 32 pages.
+
+The writer takes one line per cycle, from one producer, on the bank that the line's position
+selects. It awards the next cycle's line in the cycle before, into the ``pl_ready``
+register, and the line mux is selected by that register alone, so no line is stored on the
+way. A waiting line is awarded in the cycle before its bank takes writes, and a chunk's
+first line can be awarded in the cycle its entry is pushed. A producer taken in this cycle
+is awarded the next cycle as well, before its next line is seen, when any line it may
+send would be accepted: within a chunk unless it needs a page it may not take, and after
+a chunk's last line only if its next chunk is queued with the right bank and page room.
+So one producer can send a line every cycle, and an award that finds no line is lost. The staging RAM is two one-port banks
 (even and odd lines) of 1,024 lines of 1,152 bits, 1,024 data bits and room for 128 check
 bits.
 

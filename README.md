@@ -81,7 +81,8 @@ make lint elab test coverage formal mutants
   and 64 bits.
 - Every unit output comes from a flop or a RAM. Channels whose ready would depend on the
   same cycle's valid or kill cross into the receiving unit through two-entry register
-  slices (`rtl/lib/hw_skid.v`).
+  slices (`rtl/lib/hw_skid.v`), except into staging, whose writer awards `pl_ready` a cycle
+  ahead from a register.
 - Build options `INF_ENABLE` and `FLT_ENABLE`; all four builds lint, elaborate and run
   their tests.
 
@@ -335,7 +336,8 @@ from an all-x start (see known issues) and pass when only the ten count flops na
 - `make synth` and the netlist of the gate-level checks predate this release's last RTL
   changes: the register slice's ready from its own flop, the read streamer's output
   register and the other registered hw_job outputs, hw_inf's registered idle and busy flags
-  and staging-line slice, the inflate decoder's command register, and the division of
+  and staging-line slice, the inflate decoder's command register, the staging writer's
+  award register in place of the producer slices, and the division of
   hw_dec and hw_chk into the modules laid out here. Neither was repeated on the release
   RTL, because one full synthesis takes about two hours and the layouts used the machine.
 - The gate-level job tests from an all-x start fail (`make gate`,
@@ -367,11 +369,12 @@ from an all-x start (see known issues) and pass when only the ten count flops na
   (`make synth`): hw_hdr's window (65,691) and patch list (49,253), and one inflate engine
   as a whole (74,136). The hardest logic of hw_hdr (parser and unpacker) and of an engine
   (decoder 35,773, history copy 13,524 in unit syntheses) lies in modules below it.
-- hw_stg takes every producer line through a two-entry register slice (`hw_skid`, 1,033
-  bits wide), so that `pl_ready` comes from a flop. The nine slices cost about 82,000
-  cells (9,076 each in a unit synthesis of hw_stg), so hw_stg grew from 135,163 to
-  216,919 cells. A grant decided one cycle ahead from the held `pl_valid`, with the line
-  taken straight into the write stage, would need no line storage but has not been built.
+- The hw_stg row of the synthesis table predates the staging writer's award register,
+  which replaced the nine producer slices (`hw_skid`, 1,033 bits each). In a unit
+  synthesis hw_stg went from 217,473 to 140,847 cells (`make -C syn unit TOP=hw_stg`).
+  The writer awards a producer one cycle before it sees the line, so an award that finds
+  no line costs a cycle, and a producer crossing a page it may not take, or alternating
+  with another producer on the same bank, waits up to two extra cycles.
 - `rtl/chk/hw_chk_walk.v` has 666 lines, past the 600-line split guideline. Six of the
   walker's outputs (`bt_pop`, `fr_valid`, `rq_start`, `rq_flush`, `rq_redirect`,
   `pk_close`) are logic on its inputs, as they were inside hw_chk. They stay inside hw_chk,
@@ -388,10 +391,11 @@ from an all-x start (see known issues) and pass when only the ten count flops na
   free. A killed job's slots are proved to be marked dead, never selected and freed only
   once their beats are in, but not to be freed within a bound, because a live slot ahead of
   them in a client's list waits for that client.
-- The staging proof lets a producer have one chunk in the writer at a time, counted where
-  the lines leave the slice. In the block an engine can be given its next chunk while its
-  last line still waits in the slice, and the bypass can queue several stored chunks, so
-  the writer's producer lists longer than one entry are covered by simulation only.
+- The staging proof lets a producer have one chunk open in the writer at a time (a new
+  chunk is pushed only when the last one is closed or closing). In the block an engine can
+  be given its next chunk while its last line still waits, and the bypass can queue
+  several stored chunks, so the writer's producer lists longer than one entry are covered
+  by simulation only.
 - The job table proof assumes that the fetch unit allocates slots in sequence and that the
   record writer completes records in order. The bound checker `hw_job_table_sva` asserts
   both in simulation.
