@@ -12,7 +12,7 @@ cover: mode cover
 cover: depth 30
 multiclock off
 vcd_sim on
-timeout 600
+timeout 1200
 
 [engines]
 smtbmc bitwuzla
