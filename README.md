@@ -268,6 +268,7 @@ partition, and `make -C syn pnr-report` prints the table.
 | `chk_walk` (hw_chk_walk) | hw_chk | chunk walker: headers, limit checks, ticket and bypass dispatch | 9,887 | 1,080 | 2,897 | +511.5 | +85.6 | +887.2 | +38.4 | 20 |
 | `inf_copy` (hw_inf_copy) | hw_inf | history copy of one engine, with its 32 KiB history in four fakeram macros | 17,937 | 15,336 | 38,672 | +431.5 | +35.9 | +859.8 | **−12.3** | 47 |
 | `stg_ecc` (hw_stg_ecc) | hw_stg | SECDED encode and decode of a 128-byte line, sixteen (72,64) words | 19,104 | 2,568 | 10,648 | +1,520.0 | +84.3 | +1,806.8 | +36.0 | 24 |
+| `flt_sel` (hw_flt_sel) | hw_flt | predicate on 16 lanes (two signed or unsigned 64-bit compares each), selection bitmap words, selection slice | 27,206 | 3,492 | 13,987 | +15.2 | +92.9 | +655.0 | +38.3 | 114 |
 
 Every partition in the table has every net routed and no routing violation at the end of
 detailed routing (`make -C syn pnr-<partition>`, table from `syn/pnr_report.py`). Every
