@@ -91,13 +91,16 @@ class Inflated:
 
 def _reject(error, position):
     message = str(error)
+    rule = f"zlib raises '{message.split(': ', 1)[-1]}' on body byte {position}"
     for text, codes in _INF_MESSAGES:
         if text in message:
-            return Fault(codes[0], position, codes=frozenset(codes))
-    return Fault(_INF_REJECTS[0], position, codes=frozenset(_INF_REJECTS))
+            return Fault(codes[0], position, codes=frozenset(codes), rule=rule)
+    return Fault(_INF_REJECTS[0], position, codes=frozenset(_INF_REJECTS), rule=rule)
 
 
 def inflate(body, limit):
+    # the fault offset is the body byte on which zlib, fed one byte at a time, reports the fault,
+    # the body end when the body ends before the final block, or the first byte after the final block
     body = bytes(body)
     engine = zlib.decompressobj(WBITS)
     try:
@@ -107,14 +110,16 @@ def inflate(body, limit):
     if len(out) > limit:
         return _inflate_stepwise(body, limit)
     if not engine.eof:
-        return Inflated(out, Fault(Err.INF_TRUNCATED, len(body)))
+        return Inflated(out, Fault(Err.INF_TRUNCATED, len(body), rule="body ends before the final block"))
     if engine.unused_data:
-        return Inflated(out, Fault(Err.INF_TRAILING, len(body) - len(engine.unused_data)))
+        end = len(body) - len(engine.unused_data)
+        return Inflated(out, Fault(Err.INF_TRAILING, end, rule=f"final block ends before body byte {end}"))
     return Inflated(out)
 
 
 def _inflate_stepwise(body, limit, block=4096):
-    # feed a byte at a time inside the failing block, so that the fault lands on the byte zlib stopped at
+    # inside the failing block a byte is fed at a time, which keeps zlib off its fast path, so it
+    # reports on the byte that holds the last bit it reads
     engine = zlib.decompressobj(WBITS)
     out = bytearray()
     position = 0
@@ -136,7 +141,9 @@ def _inflate_stepwise(body, limit, block=4096):
             except zlib.error as error:
                 return Inflated(bytes(out), _reject(error, position + offset))
             if len(out) > limit:
-                return Inflated(bytes(out[:limit]), Fault(Err.INF_OVER_LIMIT, position + offset))
+                return Inflated(bytes(out[:limit]), Fault(
+                    Err.INF_OVER_LIMIT, position + offset,
+                    rule=f"zlib output passes {limit} bytes on body byte {position + offset}"))
         position += len(piece)
     raise AssertionError("zlib accepted stepwise what it rejected whole")
 
@@ -211,9 +218,8 @@ def walk(stream, chunk_limit, inf_enable=True):
             result = inflate(body, chunk_limit)
             data = result.data
             if result.fault:
-                # the model cannot tell which bit of the chunk the engine blames
                 chunk_fault = Fault(result.fault.code, body_start + result.fault.offset, codes=result.fault.codes,
-                                    span=(body_start, body_start + length))
+                                    rule=f"{result.fault.rule}, body at {body_start}")
         chunks.append(Chunk(position, length, original, decoded, data, chunk_fault))
         decoded += len(data)
         position = body_start + length

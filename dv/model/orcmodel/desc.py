@@ -366,18 +366,16 @@ class Record:
 
 @dataclass(frozen=True)
 class Fault:
-    # codes and span hold every code and offset accepted for the same fault
+    # codes holds every code accepted for the same fault, and rule says how the offset was found
     code: int
     offset: int
     codes: frozenset = None
-    span: tuple = None
     end: int = None
+    rule: str = ""
 
     def __post_init__(self):
         if self.codes is None:
             object.__setattr__(self, "codes", frozenset((self.code,)))
-        if self.span is None:
-            object.__setattr__(self, "span", (self.offset, self.offset))
 
     def __iter__(self):
         return iter((self.code, self.offset))

@@ -17,21 +17,18 @@ _LAST = float("inf")
 class Outcome:
     record: Record
     codes: frozenset = None
-    stream_span: tuple = None
     unit: str = ""
+    rule: str = ""
 
     def __post_init__(self):
         if self.codes is None:
             self.codes = frozenset((self.record.code,))
-        if self.stream_span is None:
-            self.stream_span = (self.record.stream_offset, self.record.stream_offset)
 
     def matches(self, seen):
         seen = _as_record(seen)
         want = self.record
-        low, high = self.stream_span
         return (seen.valid and not seen.extra_bits and seen.status == want.status
-                and seen.code in self.codes and low <= seen.stream_offset <= high
+                and seen.code in self.codes and seen.stream_offset == want.stream_offset
                 and seen.decoded_offset == want.decoded_offset
                 and (seen.values, seen.rows, seen.out_bytes, seen.bmo_bytes)
                 == (want.values, want.rows, want.out_bytes, want.bmo_bytes))
@@ -40,9 +37,8 @@ class Outcome:
         text = str(self.record)
         if len(self.codes) > 1:
             text += " codes " + "/".join(Err(code).name for code in sorted(self.codes))
-        if self.stream_span[0] != self.stream_span[1]:
-            text += f" stream offset {self.stream_span[0]} to {self.stream_span[1]}"
-        return text + (f" ({self.unit})" if self.unit else "")
+        text += f" ({self.unit})" if self.unit else ""
+        return text + (f" [{self.rule}]" if self.rule else "")
 
 
 def aborted():
@@ -295,7 +291,7 @@ def run_job(desc, read_mem, *, inf_enable, flt_enable, filter_built=False, pb_bu
         candidates.append(_Candidate((decoded.total, _LAST), CHK, _error(fault.code, fault.offset, unit="hw_chk")))
     for end, fault in decoded.inflate_faults:
         candidates.append(_Candidate((end, _LAST), INF, _error(fault.code, fault.offset, codes=fault.codes,
-                                                               stream_span=fault.span, unit="hw_inf")))
+                                                               unit="hw_inf", rule=fault.rule)))
 
     # run headers
     if result.error:

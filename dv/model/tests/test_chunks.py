@@ -77,19 +77,23 @@ def test_check_order():
     assert result.data == b"abc" and len(result.chunks) == 1
 
 
-@pytest.mark.parametrize("code", [
-    Err.INF_BLOCK_TYPE, Err.INF_STORED_LEN, Err.INF_SYMBOL_COUNT, Err.INF_CLEN_CODE, Err.INF_LITLEN_CODE,
-    Err.INF_DIST_CODE, Err.INF_REPEAT_FIRST, Err.INF_REPEAT_PAST, Err.INF_NO_EOB, Err.INF_LITLEN_SYMBOL,
-    Err.INF_DIST_SYMBOL, Err.INF_DIST_FAR,
-])
+# body byte that holds the last bit zlib reads before it reports each crafted fault
+CRAFTED_OFFSETS = {
+    Err.INF_BLOCK_TYPE: 0, Err.INF_STORED_LEN: 4, Err.INF_SYMBOL_COUNT: 2, Err.INF_CLEN_CODE: 3,
+    Err.INF_LITLEN_CODE: 11, Err.INF_DIST_CODE: 11, Err.INF_REPEAT_FIRST: 9, Err.INF_REPEAT_PAST: 25,
+    Err.INF_NO_EOB: 11, Err.INF_LITLEN_SYMBOL: 1, Err.INF_DIST_SYMBOL: 2, Err.INF_DIST_FAR: 1,
+}
+
+
+@pytest.mark.parametrize("code", list(CRAFTED_OFFSETS))
 def test_inflate_rejects(code):
     body = faulty_body(code)
     lead = chunks.frame_stored(b"12345", [5])
     stream = lead + chunks.header(len(body), False) + body
     fault = chunks.unframe(stream, 1000).error
     assert code in fault.codes
-    assert fault.span == (len(lead) + 3, len(stream))
-    assert fault.span[0] <= fault.offset <= fault.span[1]
+    assert fault.offset == len(lead) + 3 + CRAFTED_OFFSETS[code]
+    assert fault.rule.endswith(f"on body byte {CRAFTED_OFFSETS[code]}, body at {len(lead) + 3}")
 
 
 def test_inflate_limit_truncation_and_trailing():
@@ -98,7 +102,7 @@ def test_inflate_limit_truncation_and_trailing():
     stream = chunks.header(len(body), False) + body
     assert chunks.unframe(stream, 5000).error is None
     fault = chunks.unframe(stream, 4999).error
-    assert fault.code == Err.INF_OVER_LIMIT and 3 <= fault.offset <= len(stream)
+    assert fault.code == Err.INF_OVER_LIMIT and fault.offset == 3 + bytewise(body, 4999)[1]
 
     cut = body[:len(body) // 2]
     fault = chunks.unframe(chunks.header(len(cut), False) + cut, 5000).error
@@ -109,6 +113,67 @@ def test_inflate_limit_truncation_and_trailing():
     extra = body + b"\x00\x11"
     fault = chunks.unframe(chunks.header(len(extra), False) + extra, 5000).error
     assert tuple(fault) == (Err.INF_TRAILING, 3 + len(body))
+
+
+def test_stored_block_over_limit():
+    # a stored block's data starts at body byte 5, so output byte n comes from body byte 5 + n
+    data = payload(300, 5)
+    body = bytes((0x01, 0x2C, 0x01, 0xD3, 0xFE)) + data
+    assert chunks.inflate(body, 300).fault is None
+    for limit in (1, 150, 299):
+        fault = chunks.inflate(body, limit).fault
+        assert tuple(fault) == (Err.INF_OVER_LIMIT, 5 + limit)
+
+
+def bytewise(body, limit):
+    # plain reference: zlib fed one byte at a time from the start
+    engine = zlib.decompressobj(-15)
+    size = 0
+    for offset in range(len(body)):
+        try:
+            size += len(engine.decompress(body[offset:offset + 1]))
+        except zlib.error as error:
+            return str(error), offset
+        if size > limit:
+            return Err.INF_OVER_LIMIT, offset
+        if engine.eof and engine.unused_data:
+            return Err.INF_TRAILING, offset
+    return (None, None) if engine.eof else (Err.INF_TRUNCATED, len(body))
+
+
+def damaged(rng, body):
+    body = bytearray(body)
+    action = rng.choice(("flip", "flip", "cut", "insert"))
+    where = rng.randrange(len(body))
+    if action == "flip":
+        body[where] ^= 1 << rng.randrange(8)
+    elif action == "cut":
+        del body[where:]
+    else:
+        body[where:where] = bytes((rng.randrange(256),))
+    return bytes(body)
+
+
+def test_offsets_match_bytewise_zlib():
+    rng = random.Random(11)
+    seen = set()
+    for number in range(300):
+        data = payload(rng.choice((200, 3000, 20_000)), number)
+        body = damaged(rng, chunks.deflate(data, rng.choice((1, 6, 9))))
+        limit = len(data) + rng.choice((-50, -1, 0, 5000))
+        result = chunks.inflate(body, limit)
+        kind, offset = bytewise(body, limit)
+        if kind is None:
+            assert result.fault is None
+            continue
+        assert result.fault is not None and result.fault.offset == offset, (number, kind, result.fault)
+        if isinstance(kind, str):
+            assert result.fault.rule.startswith("zlib raises") and result.fault.code in chunks._INF_REJECTS
+            kind = "reject"
+        else:
+            assert result.fault.code == kind
+        seen.add(kind)
+    assert seen == {"reject", Err.INF_OVER_LIMIT, Err.INF_TRUNCATED, Err.INF_TRAILING}
 
 
 def test_inflate_fault_keeps_partial_output():

@@ -263,7 +263,7 @@ def test_inflate_faults_through_model():
     expected = run(desc, memory, inf_enable=True)
     head = len(stream) - len(body) - 3
     assert expected.code == Err.INF_DIST_FAR and expected.decoded_offset == 0
-    assert expected.outcomes[0].stream_span == (head + 3, len(stream))
+    assert expected.stream_offset == head + 3 + 1
     assert expected.output == le(range(40), 8)
     assert run(desc, memory, inf_enable=False).code == Err.CHUNK_NO_INFLATE
 
