@@ -5,7 +5,8 @@ import zlib
 from collections import Counter, defaultdict
 
 import cocotb
-from orcmodel import Status, chunks, deflate, rlev2
+from orcmodel import Record, Status, chunks, deflate, rlev2
+from orcmodel.desc import bytes_of
 
 import orc_env as orc
 from orc_env import CODEC_NONE, CODEC_ZLIB, WID_BITMAP, WID_OUTPUT
@@ -83,18 +84,29 @@ async def run_pairs(env, jobs, tally):
         try:
             outcome = env.check(job)
         except AssertionError as error:
-            problems.append(str(error))
+            problems.append(str(error) + inflate_case(env, job))
             continue
         tally[job.kind][outcome.record.code_name if outcome.record.status == Status.ERROR else "done"] += 1
         if job.kind == "clean":
             assert outcome.record.status == Status.DONE, f"clean '{job.label}' did not finish"
-        if outcome.unit == "hw_inf":
-            # the model takes any offset in the chunk body, so the distance from zlib's byte is logged
-            tally["inflate offset from zlib"][job.record[1] - outcome.record.stream_offset] += 1
     await env.finish()
     if problems:
         raise AssertionError("\n".join(problems))
     assert await env.read(orc.GLOBAL_ERR) == 0, "GLOBAL_ERR set without a record write error"
+
+
+def inflate_case(env, job):
+    # a mismatch where the model expects an engine fault, stated for the inflate designer
+    engine = [outcome for outcome in job.expected.outcomes if outcome.unit == "hw_inf"]
+    if not engine or job.record is None:
+        return ""
+    seen = Record.unpack(bytes_of(job.record))
+    lines = [f"\n  inflate case: seed {env.seed}, job '{job.label}' (ring {job.index}), block reports "
+             f"{seen.code_name} at stream byte {seen.stream_offset}"]
+    lines += [f"  zlib's byte {outcome.record.stream_offset} for {outcome.record.code_name} "
+              f"({outcome.record.stream_offset - seen.stream_offset:+d} from the block's), {outcome.rule}"
+              for outcome in engine]
+    return "\n".join(lines)
 
 
 def log_tally(dut, tally):
