@@ -392,10 +392,17 @@ known-start tests were added.
   a random profile and reset in mid-traffic, plus the filter-mode rejection (without the
   filter) and the chunk-header and zlib tests (without inflate). The hostile-input sweeps
   and the backpressure tests run in the main build only.
-- For an inflate fault the reference model accepts any stream offset inside the failing
-  chunk's body, which is weaker than the specification's stream byte of the fault. In the
-  hostile-input campaign (`HOSTILE_SEED` 1 to 16) the block reported zlib's byte in all
-  622 inflate faults.
+- The reference model expects each inflate fault at one stream byte, which the
+  specification does not yet define that closely. It is the byte on which zlib's raw
+  inflate, fed one byte at a time, reports the fault. That byte holds the last bit zlib
+  reads before it reports, which for too many symbols is the last bit of HCLEN and for a
+  repeat with no previous length the last bit of the repeat count of code 16. Input that ends
+  before the final block is expected at the end of the chunk body, and bytes after the
+  final block at the first of them. When one input byte both takes the output past the
+  chunk-size limit and completes a later fault, the model expects zlib's code for the
+  later fault, although the output went past the limit first. In the hostile-input
+  campaign (`HOSTILE_SEED` 1 to 16, 80 runs) the block reported the expected byte in all
+  771 inflate faults, and in 50 more with the default seeds.
 - The write check of the hostile-input sweeps assumes that the windows of jobs in flight
   do not overlap, and the sweeps keep them apart.
 - In zlib jobs the chunk walker reads at most 32 beats past the next known header, so a
