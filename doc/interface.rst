@@ -621,6 +621,16 @@ distance symbol, 0x2B distance before the chunk start, 0x2C output over the chun
 limit, 0x2D input ends before the final block, 0x2E bytes after the final block. Accept and
 reject follow zlib's raw inflate.
 
+The stream offset of a Deflate fault is the byte that holds the last bit raw inflate reads
+before it rejects the input. Fields are checked as groups once complete, so 0x22 falls on
+the byte with the last bit of HLIT, HDIST and HCLEN, 0x26 on the byte with the two repeat
+bits of code 16, 0x23, 0x24, 0x25 and 0x28 on the byte with the last code length of their
+set, and 0x2B on the byte with the distance's last extra bit. 0x2C falls on the byte with
+the last bit of the literal or whole match (length, distance and their extra bits) whose
+output passes the limit, or in a stored block on the first data byte past the limit. 0x2D
+falls on the end of the chunk body (header offset + 3 + length), and 0x2E on the byte after
+the one that holds the final block's last bit.
+
 When several units report an error for one job in the same cycle, the one listed first
 wins: hw_job, hw_chk, hw_inf, hw_stg, hw_hdr, hw_dec.
 

@@ -412,19 +412,24 @@ from an all-x start (see known issues) and pass when only the ten count flops na
 - Only the main build (both options on) runs the whole top-level regression. The other
   three builds run their own subset: the register, capability and descriptor-check tests,
   a random profile and reset in mid-traffic, plus the filter-mode rejection (without the
-  filter) and the chunk-header and zlib tests (without inflate). The hostile-input sweeps
-  and the backpressure tests run in the main build only.
-- The reference model expects each inflate fault at one stream byte, which the
-  specification does not yet define that closely. It is the byte on which zlib's raw
-  inflate, fed one byte at a time, reports the fault. That byte holds the last bit zlib
-  reads before it reports, which for too many symbols is the last bit of HCLEN and for a
-  repeat with no previous length the last bit of the repeat count of code 16. Input that ends
-  before the final block is expected at the end of the chunk body, and bytes after the
-  final block at the first of them. When one input byte both takes the output past the
-  chunk-size limit and completes a later fault, the model expects zlib's code for the
-  later fault, although the output went past the limit first. In the hostile-input
-  campaign (`HOSTILE_SEED` 1 to 16, 80 runs) the block reported the expected byte in all
-  771 inflate faults, and in 50 more with the default seeds.
+  filter) and the chunk-header and zlib tests (without inflate). The hostile-input sweeps,
+  the edge tests (`test_edges`) and the backpressure tests run in the main build only.
+- When one input byte both takes an inflated chunk past the chunk-size limit and completes
+  a later Deflate fault, the reference model expects the later fault's code, as zlib
+  reports it, although the output passed the limit first. The specification gives the byte
+  of each fault but not which code wins in that case, and no run produced it. In the
+  hostile-input campaign (`HOSTILE_SEED` 1 to 16, 80 runs) the block reported the
+  expected byte in all 771 inflate faults, and in 50 more with the default seeds.
+- The inflate unit testbench (`dv/unit/inf/inf_env.py`) still accepts any fault offset
+  inside the chunk body unless a case asks for the exact byte. The top-level tests compare
+  the exact byte.
+- For a job that ends in error the reference model gives the output bitmap in whole bytes
+  only, so the last, partial byte of a failed job's bitmap must keep its old value in the
+  window check, which is stricter than the specification's mix of old data and correct
+  results. `test_edges.test_edge_bitmap_capacity` takes the full bitmap for its overflow
+  jobs, whose rows are all known.
+- The testbench reads every window of a job whole, so legal jobs with windows near 4 GiB
+  cannot be simulated, and for them only the descriptor-check rejections are tested.
 - The write check of the hostile-input sweeps assumes that the windows of jobs in flight
   do not overlap, and the sweeps keep them apart.
 - In zlib jobs the chunk walker reads at most 32 beats past the next known header, so a
