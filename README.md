@@ -120,7 +120,7 @@ ends one. The output of those jobs is checked against the encoder's values.
 ## Coverage
 
 Line and branch coverage of `rtl/` from `make coverage` (`dv/coverage/report.py`), merged
-over the 101 top-level runs of the four builds and the three unit testbenches, in the
+over the 133 top-level runs of the four builds and the three unit testbenches, in the
 `.ci/run` of this release. A branch is one arm of an `if`, `case` or `?:`. The behavioural
 macro models in `rtl/lib/macros` are excluded (`dv/coverage/exclusions.txt`), because they
 stand in for the ASAP7 macros.
@@ -129,11 +129,11 @@ stand in for the ASAP7 macros.
 | --- | --- | --- |
 | hw_job | 401 / 402 (99.8%) | 406 / 410 (99.0%) |
 | hw_chk | 171 / 175 (97.7%) | 215 / 220 (97.7%) |
-| hw_inf | 570 / 574 (99.3%) | 548 / 551 (99.5%) |
-| hw_stg | 110 / 110 (100%) | 158 / 158 (100%) |
-| hw_hdr | 281 / 289 (97.2%) | 262 / 266 (98.5%) |
+| hw_inf | 572 / 576 (99.3%) | 552 / 555 (99.5%) |
+| hw_stg | 116 / 116 (100%) | 168 / 168 (100%) |
+| hw_hdr | 281 / 289 (97.2%) | 263 / 266 (98.9%) |
 | hw_dec | 67 / 67 (100%) | 125 / 125 (100%) |
-| hw_flt | 172 / 177 (97.2%) | 162 / 168 (96.4%) |
+| hw_flt | 172 / 177 (97.2%) | 163 / 168 (97.0%) |
 | lib | 20 / 20 (100%) | 36 / 36 (100%) |
 | top | no statement to count | no branch to count |
 
