@@ -269,6 +269,7 @@ partition, and `make -C syn pnr-report` prints the table.
 | `inf_copy` (hw_inf_copy) | hw_inf | history copy of one engine, with its 32 KiB history in four fakeram macros | 17,937 | 15,336 | 38,672 | +431.5 | +35.9 | +859.8 | **−12.3** | 47 |
 | `stg_ecc` (hw_stg_ecc) | hw_stg | SECDED encode and decode of a 128-byte line, sixteen (72,64) words | 19,104 | 2,568 | 10,648 | +1,520.0 | +84.3 | +1,806.8 | +36.0 | 24 |
 | `flt_sel` (hw_flt_sel) | hw_flt | predicate on 16 lanes (two signed or unsigned 64-bit compares each), selection bitmap words, selection slice | 27,206 | 3,492 | 13,987 | +15.2 | +92.9 | +655.0 | +38.3 | 114 |
+| `inf_decode` (hw_inf_decode) | hw_inf | symbol loop of one engine: bit window, code-length and Huffman table build and lookup, with nine fakeregfile table macros, and the command register | 42,789 | 7,936 | 19,149 | +46.1 | +80.1 | +1,422.4 | +26.2 | 110 |
 
 Every partition in the table has every net routed and no routing violation at the end of
 detailed routing (`make -C syn pnr-<partition>`, table from `syn/pnr_report.py`). Every
@@ -278,20 +279,20 @@ was laid out with an earlier revision of the settings, also listed there.
 
 Cells and cell area include the buffers, hold cells and clock tree that the flow adds.
 The minutes are the flow's own run time on the shared 8-core machine, most of it detailed
-routing, whose later iterations ran on one or two cores.
+routing. `flt_sel` and `inf_decode` ran beside this release's simulation runs and CI
+run, and their detailed routing took 80 and 77 minutes (16.6 GB at its peak for
+`inf_decode`). The tightest paths are
+the bitmap-reader handshake `bmi_done` of `flt_sel`, an output against its 900 ps budget
+(+15.2 ps), and a table macro's read address in `inf_decode` (+46.1 ps).
 
-The other partitions of the list were not laid out for this release: `inf_decode` (an
-engine's symbol loop and table build), `stg_page` and `stg_oq` (page manager, order
-queue), `hdr_unpack` (unpacker), `dec_run` and `dec_merge` (running sum, patch merge),
-`flt_sel`, `flt_compact` and `flt_pack` (predicate, compactor, packer), and `job_rd_req`,
-`job_rd_land`, `job_table` and `job_wr` (read streamer, job table, writers). Each layout took 20 to 47 minutes on the
-machine shared with this release's simulation runs, and the time ran out before them. In
-the full-design synthesis every path through them meets 3.0 ns at the slow corner, on data
-pins and without the port budget. hw_inf_decode alone (`make -C syn unit
-TOP=hw_inf_decode`, then `make -C syn ports TOP=hw_inf_decode`) has 35,868 cells, a worst
-internal slack of +721.2 ps and a worst port slack of +1,079.4 ps against the 900 ps
-budget, on an input path into the bit window. Its command outputs come from flops, and
-`cmd_valid` has a slack of +2,010.9 ps.
+The other partitions of the list were not laid out for this release: `inf_copy` again
+with its 40 ps hold margin (set in `syn/config.mk` after its hold miss), `stg_page` and
+`stg_oq` (page manager, order queue), `hdr_unpack` (unpacker), `dec_run` and `dec_merge`
+(running sum, patch merge), `flt_compact` and `flt_pack` (compactor, packer), and
+`job_rd_req`, `job_rd_land`, `job_table` and `job_wr` (read streamer, job table, writers).
+So hw_job has no laid-out partition. The time ran out before them. In the full-design
+synthesis every path through them meets 3.0 ns at the slow corner, on data pins and
+without the port budget.
 
 ## Gate level
 
@@ -322,14 +323,14 @@ from an all-x start (see known issues) and pass when only the ten count flops na
 
 ## Known issues
 
-- Only five of the 18 partitions listed in `syn/Makefile` were laid out (see Layout), so
-  hw_flt and hw_job have no laid-out partition, and the other partitions of the list,
-  among them an inflate engine's symbol loop and table build (`inf_decode`), have not been
-  laid out. The flow took 20 to 47 minutes a partition. `inf_copy` misses hold at the BC
-  corner by 12.3 ps on a write-data pin of a history macro after routing, so `make pnr`
-  fails. The flow's hold repair ran before routing with a 10 ps margin
-  (`HOLD_SLACK_MARGIN` in `syn/config.mk`), and a second attempt with a larger margin has
-  not been run.
+- Seven of the 18 partitions listed in `syn/Makefile` were laid out (see Layout). hw_job
+  has no laid-out partition, hw_flt has its predicate but not its compactor and packer,
+  and hw_stg, hw_hdr and hw_dec lack their page manager and order queue, unpacker, and
+  running sum and patch merge. The flow took 20 to 114 minutes a partition. `inf_copy`
+  misses hold at the BC corner by 12.3 ps on a write-data pin of a history macro after
+  routing, so `make pnr` fails. Its hold repair ran before routing with a 10 ps margin,
+  which `syn/config.mk` now raises to 40 ps for hw_inf_copy, and the partition has not
+  been laid out again with it.
 - The parser partition (`hdr_parse`) was laid out with an earlier revision of the layout
   settings: port budgets taken from the ideal clock edge, timing-driven global placement,
   and 20% utilization given on the command line. It was not laid out again with the
