@@ -74,13 +74,15 @@ else
 SUB = $(MAKE) --no-print-directory -f $(GATE_DIR)/Makefile GATE_SIM=1 BUILD_DIR=$(BUILD_DIR) \
   GATE_NETLIST=$(GATE_NETLIST) FLOW_HOME=$(FLOW_HOME)
 MEASURE = /usr/bin/time -f '%e s, peak %M KB'
+KNOWN_ISSUES = $(ROOT_DIR)/dv/tb/known_issues.txt
+listed = awk -v name="$(1)" '$$1 == name { found = 1 } END { exit !found }' $(KNOWN_ISSUES)
 
 .PHONY: all models inputs cells netlist build known-netlist known-build unit unit-netlist unit-build FORCE clean
 
 all: inputs cells build known-build
 	@rm -f $(addprefix $(BUILD_DIR)/results/,$(addsuffix .xml,$(TESTS)))
 	@$(MAKE) --no-print-directory -k $(addprefix run-,$(TESTS)) || true
-	@$(PYTHON) $(ROOT_DIR)/dv/tb/summary.py $(BUILD_DIR)/results $(addprefix gate.,$(TESTS))
+	@$(PYTHON) $(GATE_DIR)/results.py $(BUILD_DIR)/results $(addprefix gate.,$(TESTS))
 
 inputs: models
 	@test -f $(GATE_NETLIST) || { echo "no netlist at $(GATE_NETLIST) (make synth writes it)"; exit 1; }
@@ -137,7 +139,7 @@ known-build: $(KNOWN_NETLIST)
 unit: cells unit-build
 	@rm -f $(addprefix $(BUILD_DIR)/results/unit_$(UNIT_NAME).,$(addsuffix .xml,$(UNIT_TESTS)))
 	@$(MAKE) --no-print-directory -k $(addprefix unit-run-,$(UNIT_TESTS)) || true
-	@$(PYTHON) $(ROOT_DIR)/dv/tb/summary.py $(BUILD_DIR)/results $(addprefix unit_$(UNIT_NAME).,$(UNIT_TESTS))
+	@$(PYTHON) $(GATE_DIR)/results.py $(BUILD_DIR)/results $(addprefix unit_$(UNIT_NAME).,$(UNIT_TESTS))
 
 unit-netlist: $(UNIT_DIR)/netlist.v
 
@@ -183,6 +185,8 @@ unit-run-%:
 	  COCOTB_RANDOM_SEED=1 $$result.xml > $$result.log 2>&1; \
 	status=$$?; \
 	if [ $$status -eq 0 ]; then echo "PASS $(UNIT_NAME) netlist $$name ($$(cat $$result.time))"; \
+	elif $(call listed,unit_$(UNIT_NAME).$$name); then \
+	  echo "FAIL $(UNIT_NAME) netlist $$name (listed in dv/tb/known_issues.txt, log $$result.log)"; \
 	else echo "FAIL $(UNIT_NAME) netlist $$name (log $$result.log)"; fi; \
 	exit $$status
 
@@ -198,6 +202,8 @@ run-%:
 	  COCOTB_RANDOM_SEED=1 $(BUILD_DIR)/results/gate.$$name.xml > $(BUILD_DIR)/results/gate.$$name.log 2>&1; \
 	status=$$?; \
 	if [ $$status -eq 0 ]; then echo "PASS gate $$name ($$(cat $(BUILD_DIR)/results/gate.$$name.time))"; \
+	elif $(call listed,gate.$$name); then \
+	  echo "FAIL gate $$name (listed in dv/tb/known_issues.txt, log $(BUILD_DIR)/results/gate.$$name.log)"; \
 	else echo "FAIL gate $$name (log $(BUILD_DIR)/results/gate.$$name.log)"; fi; \
 	exit $$status
 
