@@ -359,6 +359,13 @@ from an all-x start (see known issues) and pass when only the ten count flops na
   takes x from the unreset, not yet written count of the compactor's output slice while no
   token is offered. Its data input is 0 for every value of those bits, so this is
   x-pessimism of the netlist, traced to one OA21x2 cell in `dv/gate/README.rst`.
+- With hw_chk from its own netlist (`unit_hw_chk.test_gate.test_gate_jobs` and
+  `unit_hw_chk.test_gate.test_gate_four_jobs`), both jobs tests fail from an all-x start
+  at the first read request, whose address has two bits x. The read requester's address
+  register, which is not reset, keeps x in bits 12 and 32 when it loads the stream base,
+  because the synthesized logic combines each old bit with its own inverse. The data
+  inputs are known for every value of the old bits, so this is x-pessimism, and both tests
+  pass with only those two flops started at 0 or 1 (`dv/gate/README.rst`).
 - The gate-level checks replace every ASAP7 cell by the logic of its own model before
   compiling, because neither Icarus nor Verilator compiled the 1.39 million cell instances
   within 8 GB. `make -C dv/gate cells` checks each replacement against its model on every
