@@ -251,7 +251,9 @@ def rtl_parameters(path, module):
     text = strip_comments(Path(path).read_text())
     match = re.search(r"\bmodule\s+" + re.escape(module) + r"\s*#\s*\((.*?)\)\s*\(", text, re.S)
     if match is None:
-        raise SystemExit(f"no parameters of module {module} in {path}")
+        if re.search(r"\bmodule\s+" + re.escape(module) + r"\s*\(", text):
+            return []
+        raise SystemExit(f"no module {module} in {path}")
     found = re.findall(r"\bparameter\s+(\w+)\s*=\s*([^,]+)", match.group(1))
     return [f"  parameter {name} = {value.strip()};" for name, value in found]
 
