@@ -366,6 +366,14 @@ from an all-x start (see known issues) and pass when only the ten count flops na
   because the synthesized logic combines each old bit with its own inverse. The data
   inputs are known for every value of the old bits, so this is x-pessimism, and both tests
   pass with only those two flops started at 0 or 1 (`dv/gate/README.rst`).
+- With hw_stg from its own netlist (`unit_hw_stg.test_gate.test_gate_jobs`), the
+  staging outputs are x from 418.7 ns in an all-x start, and the run was stopped at
+  16.5 µs without a result. A corrected-word count of the SECDED stage, which reset
+  clears, turns x at the second clock edge after reset, because its adder reads the
+  unreset count of the last line while that count's valid is low. The data input is 0 for
+  every value of the x bits (x-pessimism), and `test_gate_jobs` passes with only the seven
+  flops of that count and its slot started at 0 or 1. The four-job test has not been run
+  on hw_stg's netlist.
 - The gate-level checks replace every ASAP7 cell by the logic of its own model before
   compiling, because neither Icarus nor Verilator compiled the 1.39 million cell instances
   within 8 GB. `make -C dv/gate cells` checks each replacement against its model on every
