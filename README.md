@@ -374,6 +374,12 @@ from an all-x start (see known issues) and pass when only the ten count flops na
   every value of the x bits (x-pessimism), and `test_gate_jobs` passes with only the seven
   flops of that count and its slot started at 0 or 1. The four-job test has not been run
   on hw_stg's netlist.
+- With hw_hdr from its own netlist (`unit_hw_hdr.test_gate.test_gate_four_jobs`), the
+  four-job test fails from an all-x start when no record arrives within 20,000 cycles, and
+  the two-job test passes. The first short repeat of slot 0 reaches hw_dec with three bits
+  of its value x, and hw_dec then stops taking run commands. One of those bits was traced
+  to the parser's command mux, which combines the unreset first value of a delta run with
+  its own inverse (x-pessimism). The other two were not traced.
 - The gate-level checks replace every ASAP7 cell by the logic of its own model before
   compiling, because neither Icarus nor Verilator compiled the 1.39 million cell instances
   within 8 GB. `make -C dv/gate cells` checks each replacement against its model on every
