@@ -377,9 +377,10 @@ from an all-x start (see known issues) and pass when only the ten count flops na
 - With hw_hdr from its own netlist (`unit_hw_hdr.test_gate.test_gate_four_jobs`), the
   four-job test fails from an all-x start when no record arrives within 20,000 cycles, and
   the two-job test passes. The first short repeat of slot 0 reaches hw_dec with three bits
-  of its value x, and hw_dec then stops taking run commands. One of those bits was traced
-  to the parser's command mux, which combines the unreset first value of a delta run with
-  its own inverse (x-pessimism). The other two were not traced.
+  of its value x, and hw_dec then stops taking run commands. Two of those bits were traced
+  to the parser's command mux, which combines each bit of the unreset first value of a
+  delta run with its own inverse (x-pessimism). The cone of the third was too large to
+  decide.
 - The gate-level checks replace every ASAP7 cell by the logic of its own model before
   compiling, because neither Icarus nor Verilator compiled the 1.39 million cell instances
   within 8 GB. `make -C dv/gate cells` checks each replacement against its model on every
