@@ -320,6 +320,12 @@ from such a dump whether an x is pessimism of the cell logic. For hw_flt both te
 from an all-x start (see known issues) and pass when only the ten count flops named in
 `dv/gate/README.rst` start at 0 or 1.
 
+The same check was run on the release RTL of hw_chk, hw_stg, hw_hdr, hw_job and hw_dec
+(`dv/gate/README.rst`). hw_job and hw_dec pass both tests from an all-x start. hw_chk and
+hw_stg fail from x-pessimism of their synthesized logic and pass with the traced flops
+started at 0 or 1 (for hw_stg only the two-job test was run so), and hw_hdr fails the
+four-job test with an x traced to the same kind of pessimism (see known issues).
+
 ## Known issues
 
 - Only five of the 18 partitions listed in `syn/Makefile` were laid out (see Layout), so
