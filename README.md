@@ -323,8 +323,9 @@ from an all-x start (see known issues) and pass when only the ten count flops na
 The same check was run on the release RTL of hw_chk, hw_stg, hw_hdr, hw_job and hw_dec
 (`dv/gate/README.rst`). hw_job and hw_dec pass both tests from an all-x start. hw_chk and
 hw_stg fail from x-pessimism of their synthesized logic and pass with the traced flops
-started at 0 or 1 (for hw_stg only the two-job test was run so), and hw_hdr fails the
-four-job test with an x traced to the same kind of pessimism (see known issues).
+started at 0 or 1 (for hw_stg only the two-job test was run so). hw_hdr fails the
+four-job test with an x traced to the same kind of pessimism in two of three bits, and
+passes both tests with the parser's first-value flops started known (see known issues).
 
 ## Known issues
 
@@ -386,7 +387,8 @@ four-job test with an x traced to the same kind of pessimism (see known issues).
   of its value x, and hw_dec then stops taking run commands. Two of those bits were traced
   to the parser's command mux, which combines each bit of the unreset first value of a
   delta run with its own inverse (x-pessimism). The cone of the third was too large to
-  decide.
+  decide. With the 65 flops of that first value and its sign started at 0 or 1, both
+  tests pass.
 - The gate-level checks replace every ASAP7 cell by the logic of its own model before
   compiling, because neither Icarus nor Verilator compiled the 1.39 million cell instances
   within 8 GB. `make -C dv/gate cells` checks each replacement against its model on every
