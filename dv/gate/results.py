@@ -7,8 +7,10 @@ from pathlib import Path
 sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "tb"))
 import summary  # noqa: E402
 
-# a listed test that did not run still fails the summary, because only a failure it reports is listed
+# a listed test that did not run to its end still fails the summary, because only a failure
+# the test reports is listed
 NOT_RUN = ("no results file", "unreadable results file", "no test ran", "skipped")
+CRASHED = "simulation ended prematurely"
 
 
 def main():
@@ -22,7 +24,7 @@ def main():
             passed += 1
             if name in known:
                 print(f"known issue no longer fails: {name}")
-        elif name in known and problem not in NOT_RUN:
+        elif name in known and problem not in NOT_RUN and CRASHED not in problem:
             listed += 1
             print(f"known issue, still failing (listed in dv/tb/known_issues.txt): {name}: {problem}")
         else:
