@@ -323,7 +323,7 @@ from an all-x start (see known issues) and pass when only the ten count flops na
 The same check was run on the release RTL of hw_chk, hw_stg, hw_hdr, hw_job and hw_dec
 (`dv/gate/README.rst`). hw_job and hw_dec pass both tests from an all-x start. hw_chk and
 hw_stg fail from x-pessimism of their synthesized logic and pass with the traced flops
-started at 0 or 1 (for hw_stg only the two-job test was run so). hw_hdr fails the
+started at 0 or 1 (hw_stg's four-job test was run only from that start). hw_hdr fails the
 four-job test with an x traced to the same kind of pessimism in two of three bits, and
 passes both tests with the parser's first-value flops started known (see known issues).
 
@@ -378,9 +378,9 @@ passes both tests with the parser's first-value flops started known (see known i
   16.5 µs without a result. A corrected-word count of the SECDED stage, which reset
   clears, turns x at the second clock edge after reset, because its adder reads the
   unreset count of the last line while that count's valid is low. The data input is 0 for
-  every value of the x bits (x-pessimism), and `test_gate_jobs` passes with only the seven
+  every value of the x bits (x-pessimism), and both jobs tests pass with only the seven
   flops of that count and its slot started at 0 or 1. The four-job test has not been run
-  on hw_stg's netlist.
+  from an all-x start on hw_stg's netlist.
 - With hw_hdr from its own netlist (`unit_hw_hdr.test_gate.test_gate_four_jobs`), the
   four-job test fails from an all-x start when no record arrives within 20,000 cycles, and
   the two-job test passes. The first short repeat of slot 0 reaches hw_dec with three bits
