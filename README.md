@@ -321,6 +321,13 @@ from such a dump whether an x is pessimism of the cell logic. For hw_flt both te
 from an all-x start (see known issues) and pass when only the ten count flops named in
 `dv/gate/README.rst` start at 0 or 1.
 
+The same check was run on the release RTL of hw_chk, hw_stg, hw_hdr, hw_job and hw_dec
+(`dv/gate/README.rst`). hw_job and hw_dec pass both tests from an all-x start. hw_chk and
+hw_stg fail from x-pessimism of their synthesized logic and pass with the traced flops
+started at 0 or 1 (hw_stg's four-job test was run only from that start). hw_hdr fails the
+four-job test with an x traced to the same kind of pessimism in two of three bits, and
+passes both tests with the parser's first-value flops started known (see known issues).
+
 ## Known issues
 
 - Seven of the 18 partitions listed in `syn/Makefile` were laid out (see Layout). hw_job
@@ -360,6 +367,29 @@ from an all-x start (see known issues) and pass when only the ten count flops na
   takes x from the unreset, not yet written count of the compactor's output slice while no
   token is offered. Its data input is 0 for every value of those bits, so this is
   x-pessimism of the netlist, traced to one OA21x2 cell in `dv/gate/README.rst`.
+- With hw_chk from its own netlist (`unit_hw_chk.test_gate.test_gate_jobs` and
+  `unit_hw_chk.test_gate.test_gate_four_jobs`), both jobs tests fail from an all-x start
+  at the first read request, whose address has two bits x. The read requester's address
+  register, which is not reset, keeps x in bits 12 and 32 when it loads the stream base,
+  because the synthesized logic combines each old bit with its own inverse. The data
+  inputs are known for every value of the old bits, so this is x-pessimism, and both tests
+  pass with only those two flops started at 0 or 1 (`dv/gate/README.rst`).
+- With hw_stg from its own netlist (`unit_hw_stg.test_gate.test_gate_jobs`), the
+  staging outputs are x from 418.7 ns in an all-x start, and the run was stopped at
+  16.5 µs without a result. A corrected-word count of the SECDED stage, which reset
+  clears, turns x at the second clock edge after reset, because its adder reads the
+  unreset count of the last line while that count's valid is low. The data input is 0 for
+  every value of the x bits (x-pessimism), and both jobs tests pass with only the seven
+  flops of that count and its slot started at 0 or 1. The four-job test has not been run
+  from an all-x start on hw_stg's netlist.
+- With hw_hdr from its own netlist (`unit_hw_hdr.test_gate.test_gate_four_jobs`), the
+  four-job test fails from an all-x start when no record arrives within 20,000 cycles, and
+  the two-job test passes. The first short repeat of slot 0 reaches hw_dec with three bits
+  of its value x, and hw_dec then stops taking run commands. Two of those bits were traced
+  to the parser's command mux, which combines each bit of the unreset first value of a
+  delta run with its own inverse (x-pessimism). The cone of the third was too large to
+  decide. With the 65 flops of that first value and its sign started at 0 or 1, both
+  tests pass.
 - The gate-level checks replace every ASAP7 cell by the logic of its own model before
   compiling, because neither Icarus nor Verilator compiled the 1.39 million cell instances
   within 8 GB. `make -C dv/gate cells` checks each replacement against its model on every
