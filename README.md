@@ -101,7 +101,8 @@ RTL.
 | patched-base runs, 32-bit output | >= 0.9 beats/cycle | 0.901 | `make rate` |
 | patched-base runs, 64-bit output | >= 0.9 beats/cycle | 0.970 | `make rate` |
 | predicate, every row selected, 32 / 64-bit | reported | 0.956 / 0.984 | `make rate` |
-| short repeats, 8, 16, 32-bit output | >= 1 run/cycle | 1.000 | `make rate` |
+| short repeats, 8 and 16-bit output | >= 1 run/cycle | 1.000 | `make rate` |
+| short repeats, 32-bit output | >= 1 run/cycle | 0.9999 (8,041 runs in 8,042 cycles), missed by one cycle | `make rate` |
 | short repeats, 64-bit output | >= 1 run/cycle | 0.955, missed: bound by the 512-bit write port | `make rate` |
 | inflate at the top level, four zlib jobs, 36 chunks of up to 16 KiB, while all eight engines are busy | >= 6 bytes/cycle | 9.42 (ratio 1.67) | `make rate` |
 | inflate unit alone, eight engines, 16 KiB chunks | >= 6 bytes/cycle | 8.86 (ratio 1.7) | `make -C dv/unit/inf rate` |
@@ -419,6 +420,11 @@ passes both tests with the parser's first-value flops started known (see known i
   the target.
 - Short repeats at 64-bit output run at 0.955 runs per cycle against the target of one,
   bound by the 512-bit write port (see the results table).
+- Short repeats at 32-bit output lost one cycle in this release's `make rate`: 8,041 runs
+  in 8,042 cycles, which `make rate` prints as 1.000 and reports as missed. The previous
+  release ran one run per cycle on the same stream. The lost cycle has not been traced.
+  Of this release's RTL changes only the staging writer's award register lies on the
+  codec-none path, and it loses a cycle when an award finds no line.
 - The read streamer proof leaves out the beat data, because the landing ram's read data is
   free. A killed job's slots are proved to be marked dead, never selected and freed only
   once their beats are in, but not to be freed within a bound, because a live slot ahead of
