@@ -410,7 +410,8 @@ passes both tests with the parser's first-value flops started known (see known i
   with another producer on the same bank, waits up to two extra cycles.
 - hw_stg's `stg_busy` status output is an OR of its own flops, not one flop. No input
   reaches it through logic, which `make elab` checks, but it leaves the unit through a gate.
-- `rtl/chk/hw_chk_walk.v` has 666 lines, past the 600-line split guideline. Six of the
+- Two files are past the 600-line split guideline: `rtl/job/hw_job_table.v` (702 lines,
+  642 without blank and comment lines) and `rtl/chk/hw_chk_walk.v` (666 lines). Six of the
   walker's outputs (`bt_pop`, `fr_valid`, `rq_start`, `rq_flush`, `rq_redirect`,
   `pk_close`) are logic on its inputs, as they were inside hw_chk. They stay inside hw_chk,
   and in the walker's layout they are port-to-port paths that meet the two budgets.
