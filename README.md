@@ -492,7 +492,9 @@ passes both tests with the parser's first-value flops started known (see known i
 - Tickets take one more cycle to reach their inflate engine, and a ticket for a busy
   engine would wait in hw_inf's slice and block the tickets behind it. The chunk walker
   sends a ticket only to an idle engine, which the checkers assert.
-- The CI command (`make lint elab test coverage formal mutants`) ran for 5,709 s in this
-  release's `.ci/run` in a clean clone, on the machine shared with the layouts, and the
-  previous landing's CI run took 4,238 s. Both are past the half-hour aim, mostly because
-  of the coverage-instrumented simulator builds and the planted-fault builds.
+- The CI command (`make lint elab test coverage formal mutants`) ran for 7,584 s in this
+  release's `.ci/run` in a clean clone, on the machine shared with a layout and other
+  builds, and the previous landing's CI run took 2,697 s. Both are past the half-hour aim,
+  mostly because of the coverage-instrumented simulator builds and the planted-fault
+  builds. The 32 new edge tests took 1,785 s of the 6,604 s that the top-level tests ran,
+  summed over their runs, which run in parallel.
