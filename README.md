@@ -424,11 +424,10 @@ passes both tests with the parser's first-value flops started known (see known i
 - Short repeats at 64-bit output run at 0.955 runs per cycle against the target of one,
   bound by the 512-bit write port (see the results table).
 - Short repeats at 32-bit output lost one cycle in this release's `make rate`: 8,041 runs
-  in 8,042 cycles, which `make rate` prints as 1.000 and reports as missed. Whether the
-  RTL before this release's changes lost the same cycle is not known, because the rate
-  test then printed three decimals without comparing them with the target. The lost cycle
-  has not been traced. Of this release's RTL changes only the staging writer's award
-  register lies on the codec-none path, and it loses a cycle when an award finds no line.
+  in 8,042 cycles, which `make rate` prints as 1.000 and reports as missed. The RTL
+  before this release's changes gives the same count in the same test, so the cycle
+  predates them, and the earlier table's 1.000 hid it. Whether the cycle is a bubble in
+  the block or a fencepost of the test's measuring window has not been traced.
 - The read streamer proof leaves out the beat data, because the landing ram's read data is
   free. A killed job's slots are proved to be marked dead, never selected and freed only
   once their beats are in, but not to be freed within a bound, because a live slot ahead of
