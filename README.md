@@ -109,7 +109,7 @@ RTL.
 | failed job's record after detection | <= 4,000 cycles | 182 | `make rate` |
 | abort-all to idle | <= 4,000 cycles | 591 | `make rate` |
 | full design at 3.0 ns, slow corner, logic paths | slack >= 0 | met, worst +719.9 ps (RTL before this release's last changes) | `make synth` |
-| laid-out partitions at 3.0 ns, WC and BC corners, setup and hold | slack >= 0, no routing violation | met in every partition laid out (see Layout) | `make pnr` |
+| laid-out partitions at 3.0 ns, WC and BC corners, setup and hold | slack >= 0, no routing violation | met in six of the seven partitions laid out, `inf_copy` misses BC hold by 12.3 ps (see Layout) | `make pnr` |
 
 A short repeat of c 64-bit values fills c/8 beats of the 512-bit write port, so runs of
 more than eight values cap the rate at min(1, 8/c) runs per cycle, 0.955 over this
