@@ -1,0 +1,427 @@
+Headwater-ORC implementation
+============================
+
+The block is synthesized and laid out with the stock OpenROAD flow on the ASAP7 PDK at a
+3.0 ns clock. ``make synth`` synthesizes the full design at its default parameters, and
+``make pnr`` lays out the design in partitions, each a module of one unit laid out as its
+own top. Both read ``syn/config.mk`` and ``syn/constraint.sdc``. ``make gate`` simulates
+the synthesized netlist. None of these targets runs in CI.
+
+Synthesis
+---------
+
+Synthesis is hierarchical, with Yosys reading the RTL through slang. Every array of 4,096
+bits or more is built from the platform's fakeram and fakeregfile macros through the RAM
+wrappers in ``rtl/lib``. Submodules are named by instance, and the flow flattens the
+smaller ones into their parent.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Setting
+     - Value
+   * - ``SYNTH_HDL_FRONTEND``
+     - ``slang``
+   * - ``SYNTH_ARGS``
+     - ``-noabc``
+   * - ``SYNTH_HIERARCHICAL``, ``SYNTH_OPT_HIER``
+     - 1
+   * - ``SYNTH_MEMORY_MAX_BITS``
+     - 8,192
+   * - ``MACRO_PLACE_HALO``
+     - 2 2
+
+The memory limit is raised from 4,096 to 8,192 bits, because two flop arrays outside the
+RAM wrappers are larger than 4,096 bits: the chunk walker's line FIFO and the staging
+output line FIFO.
+
+The design is timed after synthesis at the slow corner on data pins only, because the
+reset net is not buffered before placement. Every logic path meets 3.0 ns and no endpoint
+fails. The worst path lies in the inflate decoder's bit window, from ``u_decode/win_q``
+through the code-length stage back to ``win_q`` (+719.9 ps).
+
+The cells, macros and slack of each unit are given in *Headwater-ORC*, section Results.
+The largest submodules of each unit in that run were these:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Largest submodules (cells)
+   * - hw_job
+     - ``u_wr.u_wmux`` 16,670, ``u_rd.u_land.u_outq`` 15,245, ``u_wr.u_ob_slice`` 5,153
+   * - hw_chk
+     - ``u_pack`` 36,512, ``u_rd`` 26,162
+   * - hw_inf
+     - eight engines of 74,136, each with ``u_decode`` 35,994, ``u_line`` 16,588 and
+       ``u_copy`` 13,708
+   * - hw_stg
+     - nine producer slices of about 9,100, ``u_out.u_line_fifo`` 22,980,
+       ``u_page.u_free_list`` 11,338
+   * - hw_hdr
+     - ``u_window`` 65,691, ``u_patch`` 49,253, ``u_unpack`` 25,950
+   * - hw_dec
+     - ``u_patch`` 70,809, ``u_delta`` 62,288, ``u_out_slice`` 9,349
+   * - hw_flt
+     - ``u_sel.u_pick`` slice 9,498, ``u_compact.u_packed`` slice 9,349, ``u_bmo.u_beat``
+       slice 4,591
+
+An earlier run, made before the register slices were added, gave 1,463,486 cells and a
+worst slack of +751.9 ps. Its worst path across units was the kill chain from the job
+table through hw_flt into hw_dec's output queue (+780.0 ps), and hw_dec's patch table
+alone took 176,429 cells. The register slices remove every such path, and ``make elab``
+finds no unit input that reaches a unit output through logic.
+
+Changes since the last full synthesis
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The full synthesis was run before the last RTL changes and has not been repeated, because
+one run takes about two hours and the layouts held the shared machine. The netlist of the
+gate-level checks comes from the same run. The changes since then are:
+
+- the register slice drives its ready from its own flop,
+- the read streamer has an output register, and further hw_job outputs are registered,
+- hw_inf's idle and busy flags are registers, and its staging lines pass a slice,
+- the inflate decoder's copy commands leave from a register,
+- the staging writer awards ``pl_ready`` from a register in place of the nine producer
+  slices,
+- hw_dec and hw_chk are divided into the modules that are laid out as partitions.
+
+The award register removes the producer slices (``hw_skid``, 1,033 bits each). In a unit
+synthesis (``make -C syn unit TOP=hw_stg``) hw_stg went from 217,473 to 140,847 cells.
+
+hw_dec modules
+~~~~~~~~~~~~~~
+
+Before hw_dec was divided for layout, its whole patch path took 28,370 cells in a flat
+Yosys ``synth -noabc`` (177,492 before the patch table was rebuilt), and in the flow it
+formed one submodule of 70,809 cells. hw_dec is now divided at its pipeline registers.
+Each module was synthesized on its own with
+``make -C syn unit TOP=<module> PARAMS='<parameters>'`` and timed against the port
+budget. The modules that carry the tree's side fields were given ``META_W=146``, the width
+in hw_dec, and each tree level was run with its ``LEVEL``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Contents
+     - Cells
+     - Worst slack (ps)
+   * - hw_dec_patch_pack
+     - write compactor and step registers
+     - 13,462
+     - +905.5
+   * - hw_dec_patch
+     - write turn, patch table and window read
+     - 37,964
+     - +1,167.6
+   * - hw_dec_merge
+     - window turn, spread, patch merge and lane inputs
+     - 25,745
+     - +678.1
+   * - hw_dec_delta_level, ``LEVEL=0``
+     - tree level 1
+     - 13,305
+     - +1,389.4
+   * - hw_dec_delta_level, ``LEVEL=1``
+     - tree level 2
+     - 12,511
+     - +1,363.7
+   * - hw_dec_delta_level, ``LEVEL=2``
+     - tree level 3
+     - 11,724
+     - +1,272.7
+   * - hw_dec_delta_level, ``LEVEL=3``
+     - tree level 4
+     - 11,645
+     - +1,379.9
+   * - hw_dec_delta_run
+     - running sum
+     - 11,319
+     - +1,026.7
+
+Port budgets
+------------
+
+Every port of a partition or unit synthesis carries the interface budget of
+``syn/constraint.sdc``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Ports
+     - Maximum delay (ps)
+     - Minimum delay (ps)
+   * - inputs
+     - 900
+     - 100
+   * - outputs
+     - 900
+     - 0
+
+The budget is taken from the clock as it arrives at the partition's registers, with the
+clock pin of one register as the reference. A port is therefore timed as if a flop of a
+neighbouring partition on the same balanced clock tree drove or took it. Before the clock
+tree is built that arrival is zero. ``make -C syn ports TOP=<module>`` reports the port
+paths of a unit synthesis against the budget at the slow corner.
+
+Partitions
+----------
+
+A partition is one module of a unit, laid out as its own top at its default size or with
+the parameters given in the list of ``syn/Makefile``, which also sets its core
+utilization. The aim is a
+partition of at most 40,000 cells. The core utilization is set from the port count, so
+that the pins of a partition with many ports fit along the die edge.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Partition
+     - Module
+     - Utilization (%)
+     - Contents
+   * - ``inf_decode``
+     - hw_inf_decode
+     - 40
+     - symbol loop of one engine: bit window, code-length and Huffman table build and
+       lookup, with nine fakeregfile table macros, and the command register
+   * - ``inf_copy``
+     - hw_inf_copy
+     - 40
+     - history copy of one engine, with its 32 KiB history in four fakeram macros
+   * - ``chk_walk``
+     - hw_chk_walk
+     - 35
+     - chunk walker: headers, limit checks, ticket and bypass dispatch
+   * - ``stg_page``
+     - hw_stg_page
+     - 40
+     - page manager
+   * - ``stg_oq``
+     - hw_stg_oq
+     - 40
+     - order queue
+   * - ``stg_ecc``
+     - hw_stg_ecc
+     - 22
+     - SECDED encode and decode of a 128-byte line, sixteen (72,64) words
+   * - ``hdr_parse``
+     - hw_hdr_parse
+     - 20
+     - run header parser: short-repeat, direct, patched-base and delta headers, varints
+   * - ``hdr_unpack``
+     - hw_hdr_unpack
+     - 40
+     - unpacker
+   * - ``dec_delta0``
+     - hw_dec_delta_level, ``LEVEL=0``, ``META_W=146``
+     - 7
+     - first level of the 16-lane delta tree, 64-bit adds
+   * - ``dec_run``
+     - hw_dec_delta_run, ``META_W=146``
+     - 17
+     - running sum
+   * - ``dec_merge``
+     - hw_dec_merge, ``META_W=146``
+     - 16
+     - patch merge and lane inputs
+   * - ``flt_sel``
+     - hw_flt_sel
+     - 23
+     - predicate on 16 lanes (two signed or unsigned 64-bit compares each), selection
+       bitmap words, selection slice
+   * - ``flt_compact``
+     - hw_flt_compact
+     - 38
+     - compactor
+   * - ``flt_pack``
+     - hw_flt_pack
+     - 30
+     - packer
+   * - ``job_rd_req``
+     - hw_job_rd_req
+     - 40
+     - read streamer requests
+   * - ``job_rd_land``
+     - hw_job_rd_land
+     - 40
+     - read streamer landing buffer and delivery
+   * - ``job_table``
+     - hw_job_table
+     - 11
+     - job table
+   * - ``job_wr``
+     - hw_job_wr
+     - 30
+     - writers
+
+Three submodules of the full synthesis are above the 40,000-cell aim: hw_hdr's window
+(65,691) and patch list (49,253), and one inflate engine as a whole (74,136). The hardest
+logic of hw_hdr (parser and unpacker) and of an engine (decoder 35,773 and history copy
+13,524 cells in unit syntheses) lies in modules below them, and those modules are the
+partitions.
+
+Two files are past the 600-line split guideline: ``rtl/job/hw_job_table.v`` (702 lines,
+642 without blank and comment lines) and ``rtl/chk/hw_chk_walk.v`` (666 lines). The walker
+was taken out of hw_chk as a partition, and six of its outputs (``bt_pop``, ``fr_valid``,
+``rq_start``, ``rq_flush``, ``rq_redirect``, ``pk_close``) are logic on its inputs, as they
+were inside hw_chk. They stay inside hw_chk, and in the walker's layout they are
+port-to-port paths that meet both budgets.
+
+Two further paths are timed only in part. The job
+table announces each kill one cycle ahead on ``job_kill_next``, which reaches the read
+streamer's output register through logic. The path lies inside hw_job and has been timed
+only from each module's own ports. hw_stg's ``stg_busy`` status output is an OR of the
+unit's own flops, not one flop. No input reaches it through logic, which ``make elab``
+checks, but it leaves the unit through a gate.
+
+Layout
+------
+
+``make pnr`` lays out the partitions one at a time through detailed routing and the
+flow's final report, then prints one table of all of them. ``make -C syn pnr-<partition>``
+lays out one partition, and ``make -C syn pnr-report`` prints the table. The flow repairs
+setup and hold at both corners. After routing each partition is timed at the WC (slow) and
+BC (fast) corners at 3.0 ns with OpenRCX parasitics.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Setting
+     - Value
+   * - ``CORNERS``
+     - WC BC
+   * - ``CORE_UTILIZATION``
+     - per partition, 40 by default
+   * - ``PLACE_DENSITY``
+     - 0.55
+   * - ``GPL_TIMING_DRIVEN``
+     - 0
+   * - ``HOLD_SLACK_MARGIN``
+     - 10 ps, 40 ps for hw_inf_copy
+   * - ``SETUP_SLACK_MARGIN``
+     - 0
+
+Global placement is not timing-driven, to save run time. Timing is still repaired after
+clock tree synthesis and after global routing.
+
+``syn/pnr_report.py`` reads the reports of every partition and fails on a missing report
+or section, a line it cannot parse, a negative setup or hold slack, a routing violation or
+an unrouted net.
+
+Results
+~~~~~~~
+
+Seven of the 18 partitions are laid out, and their figures are given in *Headwater-ORC*,
+section Results.
+Every one of them has every net routed and no routing violation at the end of detailed
+routing. Cells and cell area include the buffers, hold cells and clock tree that the flow
+adds. The minutes are the flow's own run time on the shared 8-core machine, most of it in
+detailed routing, and range from 20 to 114 a partition. ``flt_sel`` and ``inf_decode``
+ran beside simulation and CI runs, and their detailed routing took 80 and 77 minutes,
+with a peak of 16.6 GB for ``inf_decode``.
+
+The tightest setup paths are the bitmap-reader handshake ``bmi_done`` of ``flt_sel``, an
+output against its 900 ps budget (+15.2 ps), and a table macro's read address in
+``inf_decode`` (+46.1 ps).
+
+In ``inf_copy`` a write-data pin of a history macro misses hold at the BC corner by
+12.3 ps after routing, so ``make pnr`` fails. The hold repair ran before routing, on
+estimated wires, with a 10 ps margin. ``syn/config.mk`` now gives hw_inf_copy a 40 ps
+margin, and the partition has not been laid out again with it.
+
+``hdr_parse`` was laid out with an earlier revision of the settings: port budgets taken
+from the ideal clock edge, timing-driven global placement, and 20% utilization given on
+the command line. It has not been laid out again with the settings of the other
+partitions.
+
+Partitions not laid out
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The time ran out before the other eleven partitions: ``stg_page``, ``stg_oq``,
+``hdr_unpack``, ``dec_run``, ``dec_merge``, ``flt_compact``, ``flt_pack``,
+``job_rd_req``, ``job_rd_land``, ``job_table`` and ``job_wr``, and ``inf_copy`` again with
+its 40 ps hold margin. hw_job therefore has no laid-out partition. hw_flt has its
+predicate but not its compactor and packer, hw_stg lacks its page manager and order queue,
+hw_hdr its unpacker, and hw_dec its running sum and patch merge. In the
+full synthesis every path through these modules meets 3.0 ns at the slow corner, on data
+pins and without the port budget.
+
+Gate level
+----------
+
+``make gate`` simulates the netlist of ``make synth`` in Icarus Verilog with the flow's
+ASAP7 cell models and the macro models of ``rtl/lib/macros``. The netlist preparation,
+the tests and the cone analysis are described in *Gate-level checks*. Neither Icarus nor
+Verilator compiled the 1.39 million cell instances within 8 GB, so every cell is replaced
+by the logic of its own model before compilation. ``make -C dv/gate cells`` checks each
+replacement against its model on every input of 0, 1 and x.
+
+Each test loads the compiled netlist in about 60 s and then simulates two to three cycles
+per second, so the two-job test from a known start took 17 minutes. Compiling each
+netlist build takes about two minutes and 5.4 GB. From the times of its steps a whole
+``make gate`` runs for about 40 minutes. It has not been run as a whole since the four-job
+and known-start tests were added.
+
+Full netlist
+~~~~~~~~~~~~
+
+``test_gate_reset`` and ``test_gate_jobs_known_start`` pass. ``test_gate_jobs`` and
+``test_gate_four_jobs`` fail from an all-x start. The first output burst is written with
+every strobe set and nearly all data bits x, while the same jobs pass on the RTL in Icarus
+from the same start.
+
+The x enters in hw_flt_pack, whose offset register loads x at the first token. In the
+two-job test the widths of job slots 2 and 3, which are never written and not reset,
+reach it, and with those widths forced the packer output is known. With a job in every
+slot the x still appears, so something other than those widths carries x there too. The
+same two jobs pass when every register starts at 0 or 1 (one seed), which points to
+x-pessimism of the synthesized logic. The gate path of this netlist has not been traced.
+
+While no beat is offered, ``m_axi_wlast`` and the write data bytes whose strobe is low
+are x, because the write FIFO storage has no reset. AXI allows this, but a strict checker
+downstream could flag it.
+
+Unit netlists
+~~~~~~~~~~~~~
+
+``make -C dv/gate unit UNIT=<module>`` runs the two jobs tests with one unit from the
+netlist of ``make -C syn unit`` and the rest of hw_orc in RTL, which compiles in under a
+minute. Chosen flops can start at 0 or 1, and the unit's nets can be dumped.
+``dv/gate/x_cone.py`` decides from such a dump whether an x is pessimism of the cell
+logic. hw_chk, hw_stg, hw_hdr, hw_job, hw_dec and hw_flt were run from their own netlists
+of the present RTL. hw_job and hw_dec pass both tests from an all-x start. The others fail
+from x as below, and pass with the traced flops started at 0 or 1.
+
+hw_flt
+   Both tests fail with the row count of the first completion record x. The packer's row
+   count register takes x from the count of the compactor's output slice, which is not
+   reset and not yet written, while no token is offered. The register's data input is 0
+   for every value of those bits, so this is x-pessimism, traced to one OA21x2 cell. Both
+   tests pass when only the ten count flops start at 0 or 1.
+
+hw_chk
+   Both tests fail at the first read request, whose address has two bits x. The read
+   requester's address register is not reset and keeps x in bits 12 and 32 when it loads
+   the stream base, because the synthesized logic combines each old bit with its own
+   inverse. The data inputs are known for every value of the old bits, so this is
+   x-pessimism, and both tests pass when only those two flops start at 0 or 1.
+
+hw_stg
+   In ``test_gate_jobs`` the staging outputs are x from 418.7 ns, and the run was stopped
+   at 16.5 µs without a result. A corrected-word count of the SECDED stage, which reset
+   clears, turns x at the second clock edge after reset, because its adder reads the
+   unreset count of the last line while that count's valid is low. The data input is 0
+   for every value of the x bits (x-pessimism), and both tests pass when only the seven
+   flops of that count and its slot start at 0 or 1. The four-job test has not been run
+   from an all-x start.
+
+hw_hdr
+   ``test_gate_jobs`` passes. ``test_gate_four_jobs`` fails when no record arrives within
+   20,000 cycles. The first short repeat of slot 0 reaches hw_dec with three bits of its
+   value x, and hw_dec then stops taking run commands. Two of those bits were traced to
+   the parser's command mux, which combines each bit of the unreset first value of a delta
+   run with its own inverse (x-pessimism). The cone of the third was too large to decide.
+   Both tests pass when the 65 flops of that first value and its sign start at 0 or 1.
