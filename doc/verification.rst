@@ -258,8 +258,75 @@ error. The staging points recompute each word's syndrome at the bank read, so a 
 in a data bit, a single flip in a check bit and a double flip are told apart for each of
 the 16 word positions. The outstanding limits are counted at the memory port.
 
-Coverage
+Sign-off
 --------
+
+Builds
+~~~~~~
+
+CI runs ``.ci/run``, which installs the Python packages and runs
+``make lint elab test coverage formal mutants``. ``make rate``, ``make synth``, ``make pnr``
+and ``make gate`` are not part of it. CI runs no synthesis, so it cannot run the
+gate-level checks.
+
+Every shipped build (``INF_ENABLE`` and ``FLT_ENABLE`` each 0 or 1) is linted, elaborated
+and simulated. Only the main build, with both options set, runs the whole top-level
+regression. The other three run their own subset:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Top-level tests
+   * - both options set
+     - every test
+   * - without the filter
+     - register, capability and descriptor-check tests (``test_build``), filter-mode
+       rejection, a random profile, reset in mid-traffic
+   * - without inflate
+     - ``test_build``, the chunk-header and zlib tests, a random profile, reset in
+       mid-traffic
+   * - without either
+     - ``test_build``, the chunk-header test, a random profile, reset in mid-traffic
+
+The hostile-input sweeps, the edge tests (``test_edges``) and the backpressure tests
+therefore run in the main build only. Planted faults outside hw_inf run on the build
+without inflate, which compiles faster.
+
+The last ``.ci/run``, in a clean clone on the machine shared with a layout and other
+builds, took 7,584 s, and the one before it 2,697 s. Both are past the half-hour aim,
+mostly because of the simulator builds with coverage instrumentation and the planted-fault
+builds. The 32 edge tests took 1,785 s of the 6,604 s that the top-level tests ran,
+summed over their runs, which run in parallel.
+
+Rate runs
+~~~~~~~~~
+
+``make rate`` runs the main build without coverage, with the memory model at 150 cycles of
+read latency and 150 cycles of write-response latency. Cycle counts come from the
+simulation.
+
+A short repeat of *c* 64-bit values fills *c*/8 beats of the 512-bit write port, so runs
+of more than eight values limit the rate to min(1, 8/*c*) runs per cycle. Over the counts
+of 3 to 10 in the rate stream that limit is 0.955.
+
+At 32-bit output 8,041 short repeats took 8,042 cycles. ``make rate`` prints this as
+1.000 and reports it as missed. The RTL before the last changes gives the same count in
+the same test, so the lost cycle predates them, and the 1.000 printed before hid it. It
+has not been traced whether the cycle is a bubble in the block or a fencepost of the
+test's measuring window.
+
+A patched-base run costs 35 cycles in hw_hdr, the limit of the budget and one above its
+34-cycle aim. End to end the patched-base rate at 32-bit output is 0.901 beats per cycle,
+0.1% above the target.
+
+The top-level inflate figure counts the bytes that the engines hand to staging from the
+first to the last cycle in which no engine is idle (``inf_idle``), because the ports show
+when an engine starts a chunk but not when it ends one. The output of those jobs is
+checked against the encoder's values.
+
+Coverage
+~~~~~~~~
 
 The top-level and unit simulators are built with Verilator line and user coverage, so every
 run of ``make test`` leaves a ``coverage.dat`` in its run folder. ``make coverage`` collects
@@ -270,8 +337,8 @@ the top is ``rtl/hw_orc.v``, so split or added files are counted with their fold
 line is hit when any point on it is hit. A branch is one arm of an ``if``, ``case`` or
 ``?:``. Every cover property is printed with its hit count.
 
-The target fails when a figure of any unit is below 90%, when a cover property was never
-hit, when an expected coverage file is missing or a line of it cannot be parsed, and when
+The target fails when a figure of any unit is below 90%, when a cover point of the test
+plan was never hit, when an expected coverage file is missing or a line of it cannot be parsed, and when
 an exclusion matches nothing. The merged data, annotated sources and a list of the missed
 lines and branches are written to ``build/coverage``. ``make rate`` and the planted-fault
 runs build their simulators without coverage.
@@ -279,3 +346,159 @@ runs build their simulators without coverage.
 Exclusions are listed one per line with their reason in ``dv/coverage/exclusions.txt``.
 The behavioural models of the ASAP7 RAM macros in ``rtl/lib/macros`` are excluded,
 because they stand in for hard macros and are not part of the design.
+
+Verilator counts statements inside procedural blocks and the arms of ``?:``. Continuous
+assignments without ``?:`` are not counted, so files such as ``rtl/hw_orc.v``,
+``rtl/job/hw_job.v`` and ``rtl/lib/hw_skid.v`` have no coverage points, and the top has no
+statement or branch to count.
+
+The missed lines include the ``default`` arms of fully decoded state machines
+(``hw_chk_walk.v``, ``hw_chk_rd.v``, ``hw_flt_bmi.v``, ``hw_job_fetch.v``) and the
+``code_bits`` function of ``hw_hdr_patch.v`` and ``hw_hdr_unpack.v``, which runs only at
+elaboration. No input reaches them. They are kept and not excluded, because the ``default``
+arms return each state machine to idle from an encoding that no input can produce and
+``code_bits`` sizes the field extractors.
+
+The covers of the protocol checkers are printed beside the cover points and do not fail
+the target. One of them is never hit: the spare register of hw_inf's ticket slice (the ``hw_skid`` of width 123) is
+never filled. The chunk walker sends a ticket only to an engine reported idle, and the
+engine of a ticket held in the slice is idle (``hw_inf_sva``), so the head leaves in the
+cycle after it arrives. In ``test_inflate_four_jobs`` and
+``test_inflate_engines_out_of_order`` each of the 35 tickets stayed one cycle at the head,
+and none arrived while another was there.
+
+Formal proofs
+~~~~~~~~~~~~~
+
+``make formal`` runs SymbiYosys on small configurations of the units where simulation
+misses faults most easily. Free inputs stand for the environment. Every assumption on
+them is one that the interface specification or the neighbouring unit guarantees, and its
+reason is given in a comment of the proof harness. The target fails on any result other
+than PASS, a time-out included, and prints the mode and depth of each task.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - Properties
+     - Mode
+   * - ``dv/formal/stg``, task ``prove``
+     - staging page ownership at four pages, two engines and two jobs
+     - k-induction
+   * - ``dv/formal/stg``, task ``progress``
+     - a head entry with lines to read issues one within 5 cycles
+     - k-induction
+   * - ``hw_job_table.sby``
+     - one record per accepted descriptor, in submission order, for queued, in-flight,
+       record-time and abort-all aborts; table slots and ring entries return only at their
+       record; a due record is issued within 6 cycles
+     - PDR
+   * - ``hw_job_rd.sby``, task ``own``
+     - a landing slot is owned by one burst at a time and every accepted read gets one; a
+       landing-RAM read is never displaced by a write; read ids name a requesting client
+     - k-induction
+   * - ``hw_job_rd.sby``, task ``land``
+     - every beat lands in its own burst's slot, in the order of the client's bursts, and
+       the last beat of a burst is the last of its slot
+     - k-induction
+   * - ``hw_job_rd.sby``, task ``deliver``
+     - beats leave once each and after they arrived; a slot, killed or not, is freed only
+       when all its beats are in and, if live, delivered; the output queue never
+       overflows; a client receives the beats of each job in the order they were
+       selected, with ``rd_data_last`` on the last beat of each slot; the output register
+       holds one client's beat and never one of a killed job; a beat is dropped only for a
+       job whose kill is high in the next cycle; a killed job's slots are marked dead in
+       the next cycle and never selected; a job reads as idle only when none of its slots
+       or beats remain
+     - k-induction
+   * - ``hw_inf_copy.sby``
+     - a history write carries the line completed in the cycle before, within the current
+       chunk
+     - k-induction
+
+Every proof is unbounded. The staging proof checks the assertions of its bound checker in
+``dv/sva``, so the top-level regression checks them in simulation too. The properties of
+the job table, read streamer and history copy proofs are written in their harnesses, and
+none of their assertion names appears in a bound checker.
+
+The job table is proved with the fetch unit and the record writer as free inputs. The
+harness assumes that the fetch unit allocates slots in sequence and that the record writer
+completes records in order, and the bound checker ``hw_job_table_sva`` asserts both in
+simulation.
+
+The read streamer is proved with the stream and one engine as its requesting clients and
+a memory model that holds up to four bursts per read id. Its tasks are staged. Task
+``land`` assumes the lemmas that ``own`` proves, and ``deliver`` assumes those of both,
+which is sound because each assumed lemma holds in every reachable state. The proof leaves
+out the beat data, because the landing RAM's read data is free. A killed job's slots are
+proved to be marked dead, never selected and freed only once their beats are in, but not
+to be freed within a bound, because a live slot ahead of them in a client's list waits for
+that client.
+
+The staging proof lets a producer have one chunk open in the writer at a time, so a new
+chunk is pushed only when the last one is closed or closing. In the block an engine can be
+given its next chunk while its last line still waits, and the bypass can queue several
+stored chunks. The writer's producer lists longer than one entry are therefore covered by
+simulation only.
+
+Planted faults
+~~~~~~~~~~~~~~
+
+``make mutants`` applies each row of ``dv/mutants/mutants.tsv`` to a copy of ``rtl/`` and
+runs the row's catching tests on it. A test column ``proof:<name>`` runs
+``dv/formal/mutants/<name>.sby``, a SymbiYosys miter of the product and the copy, reset
+together, outputs compared and proved by PDR, or ``<name>.eqy`` with eqy. Such a row passes
+when the fault cannot change the outputs. A column ``formal:<name>`` runs the property
+proof of that name on the copy, and a counterexample kills the fault. Every row runs in
+``.ci/run``, so the whole table runs on the RTL of each change.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Fault
+     - Proof
+     - Result
+   * - M21
+     - ``hw_dec_seq`` miter, stage-two outputs compared while ``op_valid_s2`` is high
+     - equivalent, unbounded
+   * - M22
+     - ``hw_inf_copy`` history-write property
+     - killed
+   * - M27
+     - eqy of hw_inf_code in its literal and distance builds
+     - equivalent
+
+The miter compares a stage-two field only while its valid is high, because hw_dec loads
+those fields only into registers enabled by ``op_valid_s2``. Registers without a reset
+start at zero in both copies.
+
+M20 left the table when the patch table was rebuilt and its line was gone, and M31 was
+drawn in its place with ``dv/mutants/draw.py``. M02 left it when the read streamer got its
+output register, and M32 was drawn in its place. M09 and M17 survive and are waived in
+``dv/mutants/known_survivors.txt``, because each changes a reset value that every job loads
+again before it is used.
+
+Testbench limits
+~~~~~~~~~~~~~~~~
+
+When one input byte both takes an inflated chunk past the chunk-size limit and completes a
+later Deflate fault, the reference model expects the later fault's code, as zlib reports
+it, although the output passed the limit first. The interface specification gives the
+byte of each fault but not which code wins in that case, and no run has produced it. In
+the hostile-input campaign (``HOSTILE_SEED`` 1 to 16, 80 runs) the block reported the
+expected byte in all 771 inflate faults, and in 50 more with the default seeds.
+
+The inflate unit testbench (``dv/unit/inf``) accepts any fault offset inside the chunk body
+unless a case asks for the exact byte. The top-level tests compare the exact byte.
+
+For a job that ends in error the reference model gives the output bitmap in whole bytes
+only. The last, partial byte of a failed job's bitmap must therefore keep its old value in
+the window check, which is stricter than the specification's mix of old data and correct
+results. ``test_edges.test_edge_bitmap_capacity`` takes the full bitmap for its overflow
+jobs, whose rows are all known.
+
+The testbench reads every window of a job whole, so legal jobs with windows near 4 GiB
+cannot be simulated. For them only the descriptor-check rejections are tested.
+
+The write check of the hostile-input sweeps assumes that the windows of jobs in flight do
+not overlap, and the sweeps keep them apart.
