@@ -138,6 +138,10 @@ Bypass lines (``bp_*``, producer 0) carry up to 128 body bytes packed from byte 
 ``bp_bytes`` (0 to 128) and ``bp_last`` on the chunk's last line. The bypass realigns the
 stream at up to 64 bytes per cycle.
 
+In zlib jobs the walker reads at most 32 beats past the next known header, so a stored
+chunk inside a zlib stream waits one read latency at its start. Codec none is not
+affected. Each chunk header costs about 6 cycles.
+
 Inflate engines (hw_inf)
 ------------------------
 
@@ -145,6 +149,9 @@ hw_inf holds eight engines. hw_chk hands a compressed chunk to an idle engine wi
 ticket (``tk_*``: engine, slot, body address and length, chunk-size limit, header offset).
 Tickets pass a two-entry register slice, so ``tk_ready`` comes from a flop, and from the
 cycle after a ticket is taken its engine is no longer reported idle and its slot is busy.
+The slice costs a ticket one cycle on its way to the engine. A ticket for a busy engine
+would wait in the slice and block the tickets behind it, so hw_chk sends tickets only to
+idle engines, which the checkers assert.
 ``inf_idle`` and ``inf_busy`` are registers loaded from the state that the engines and the
 slice take at the same clock edge, so they follow that state without a cycle of delay.
 The engine fetches the body through its own read client (1 + engine) into an input FIFO
@@ -186,7 +193,10 @@ first line can be awarded in the cycle its entry is pushed. A producer taken in 
 is awarded the next cycle as well, before its next line is seen, when any line it may
 send would be accepted: within a chunk unless it needs a page it may not take, and after
 a chunk's last line only if its next chunk is queued with the right bank and page room.
-So one producer can send a line every cycle, and an award that finds no line is lost. The staging RAM is two one-port banks
+So one producer can send a line every cycle, and an award that finds no line is lost.
+Because the writer awards a producer one cycle before it sees the line, an award that
+finds no line costs a cycle, and a producer that crosses into a page it may not take, or
+alternates with another producer on the same bank, waits up to two extra cycles. The staging RAM is two one-port banks
 (even and odd lines) of 1,024 lines of 1,152 bits, 1,024 data bits and room for 128 check
 bits.
 
@@ -196,7 +206,8 @@ after its last line is read (refilling the reserve first), and sends the job's b
 chunk's header offset (``sb_chunk_off``) and the decoded offset of the beat's first byte
 (``sb_dec_off``). An end-of-job entry becomes a beat with ``sb_eoj`` set and no bytes,
 whose ``sb_chunk_off`` is the stream length and ``sb_dec_off`` the decoded length. A
-killed job's entries are marked dead and their pages freed one per cycle.
+killed job's entries are marked dead and their pages freed one per cycle, once the dead
+entries reach the head of the order queue. Recovery still stays within its target, at 182 cycles in ``make rate``.
 
 Each 64-bit word of a line is protected by eight check bits of a Hsiao (72,64) SECDED code
 (table in ``hw_ecc.vh``, written by ``scripts/ecc_table.py``). Sixteen encoders take a stage
@@ -321,7 +332,8 @@ of values delivered.
 
 Run commands enter a two-entry register slice whose head is the command being issued, and
 values leave on ``dv_*`` through another, so that ``rc_ready`` and ``dv_valid`` come from
-flops. A token of a killed job that is already in the output slice is still presented and
+flops. A killed command behind a live one in the command slice waits until the live one
+is taken, so its teardown depends on the earlier job moving. A token of a killed job that is already in the output slice is still presented and
 is discarded by hw_flt. The buffer read and the release are registered after the issue,
 which adds one pipeline stage but keeps the reads of consecutive groups and halves back to
 back.
