@@ -320,7 +320,8 @@ A patched-base run costs 35 cycles in hw_hdr, the limit of the budget and one ab
 34-cycle aim. End to end the patched-base rate at 32-bit output is 0.901 beats per cycle,
 0.1% above the target.
 
-The top-level inflate figure counts the bytes that the engines hand to staging from the
+The top-level inflate figure is taken on four zlib jobs of 36 chunks of up to 16 KiB. It
+counts the bytes that the engines hand to staging from the
 first to the last cycle in which no engine is idle (``inf_idle``), because the ports show
 when an engine starts a chunk but not when it ends one. The output of those jobs is
 checked against the encoder's values.
