@@ -155,8 +155,8 @@ Gate-level checks of `make gate` on the netlist above, and of
 
 ## Known issues
 
-The traces are in the implementation document (Layout, Gate level), the microarchitecture
-and the verification plan (Sign-off).
+Traces and full reasons are in *Headwater-ORC implementation* (Layout, Gate level),
+*Headwater-ORC microarchitecture* and *Verification plan* (Sign-off).
 
 - `make pnr` fails: `inf_copy` misses BC hold by 12.3 ps, repaired with a 10 ps margin (40 ps set, not laid out again).
 - 11 of the 18 partitions, hw_job's among them, are not laid out, because time ran out.
@@ -187,10 +187,10 @@ and the verification plan (Sign-off).
 - The inflate unit testbench accepts any fault offset in the body unless a case asks, and the top-level tests check the byte.
 - A failed job's partial last bitmap byte must keep its old value, because the model gives whole bytes.
 - Jobs with windows near 4 GiB are not simulated, because the testbench reads every window whole.
-- The hostile-input write check assumes that the windows of jobs in flight do not overlap.
+- The hostile-input write check assumes that the windows of jobs in flight do not overlap, and the sweeps keep them apart.
 - A stored chunk in a zlib stream waits one read latency, because the walker reads 32 beats ahead at most.
 - A killed job's pages are freed only when its entries reach the head of the order queue, within the recovery target.
-- M09 and M17 survive `make mutants`, waived because each job loads the mutated register again.
+- M09 and M17 survive `make mutants`, waived because each changes a reset value that every job reloads.
 - hw_inf's spare ticket-slice register cover is never hit, because tickets go only to idle engines.
 - A killed command behind a live one in hw_dec's command slice waits until the live one is taken, because the slice is in order.
 - Tickets take one more cycle to their engine, and would block the slice if the walker sent one to a busy engine.
