@@ -54,16 +54,16 @@ make lint elab test coverage formal mutants
 
 | Target | What it runs |
 | --- | --- |
-| `make lint` | Verilator `-Wall`, slang and the Verible format check on each build |
-| `make elab` | Yosys elaboration of each build, and a check that no unit input reaches a unit output through logic |
-| `make test` | model self-tests, unit testbenches and the top-level regression in four builds |
-| `make coverage` | line, branch and cover-point figures merged from `make test` |
+| `make lint` | Verilator `-Wall`, slang and Verible on each build |
+| `make elab` | Yosys elaboration of each build, unit outputs checked for paths from inputs |
+| `make test` | model self-tests, unit testbenches, top-level regression in four builds |
+| `make coverage` | line, branch and cover-point figures of `make test` |
 | `make formal` | SymbiYosys proofs |
 | `make mutants` | planted faults of `dv/mutants/mutants.tsv` |
 | `make rate` | throughput and recovery figures (outside CI) |
 | `make synth` | full-design synthesis and timing at 3.0 ns (outside CI) |
-| `make pnr` | layout of every partition listed in `syn/Makefile` (outside CI) |
-| `make gate` | simulation of the `make synth` netlist in Icarus (outside CI) |
+| `make pnr` | layout of the partitions in `syn/Makefile` (outside CI) |
+| `make gate` | the `make synth` netlist in Icarus (outside CI) |
 
 ## Results
 
@@ -161,7 +161,7 @@ Traces and full reasons are in *Headwater-ORC implementation* (Layout, Gate leve
 - `make pnr` fails: `inf_copy` misses BC hold by 12.3 ps, repaired with a 10 ps margin (40 ps set, not laid out again).
 - 11 of the 18 partitions, hw_job's among them, are not laid out, because time ran out.
 - `hdr_parse` was laid out with an earlier revision of the layout settings and not again.
-- `make synth` and the `make gate` netlist predate the last RTL changes, because the layouts held the machine.
+- `make synth` and its netlist predate the last RTL changes, because the layouts held the machine.
 - `make gate` job tests fail from x, and the two jobs pass from a known start, which points to x-pessimism (not traced).
 - The hw_flt netlist gives an x row count from x, because of x-pessimism in one OA21x2 cell.
 - The hw_chk netlist gives two x read address bits from x, because of x-pessimism in the address path.
