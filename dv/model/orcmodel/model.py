@@ -64,6 +64,8 @@ class Expected:
     reads: list = field(default_factory=list)
     decoded: bytes = b""
     rejected: bool = False
+    bitmap_rows: int = 0
+    count: int = 0
 
     @property
     def record(self):
@@ -104,6 +106,18 @@ class Expected:
     @property
     def bmo_bytes(self):
         return self.record.bmo_bytes
+
+    def bitmap_mask(self, offset):
+        # bits of bitmap byte offset that the result decides: rows it reached and the padding past the count
+        mask = 0
+        for bit in range(8):
+            row = 8 * offset + bit
+            if row < self.bitmap_rows or row >= self.count:
+                mask |= 1 << bit
+        return mask
+
+    def bitmap_byte(self, offset):
+        return self.bitmap[offset] if self.bitmap is not None and offset < len(self.bitmap) else 0
 
     def window(self, write_id):
         for ident, address, length in self.windows:
@@ -265,15 +279,19 @@ def run_job(desc, read_mem, *, inf_enable, flt_enable, filter_built=False, pb_bu
     windows.append(record_window)
     reads = [(ReadId.STREAM, desc.stream_addr, desc.stream_len)]
     stream = bytes(read_mem(desc.stream_addr, desc.stream_len)) if desc.stream_len else b""
-    bitmap_in = b""
-    if desc.bmi_read:
-        reads.append((ReadId.BITMAP, desc.bmi_addr & ~0x3F, desc.bitmap_len))
-        if desc.bitmap_len:
-            bitmap_in = bytes(read_mem(desc.bmi_addr & ~0x3F, desc.bitmap_len))
 
     # decode
     decoded = _Stream(desc, stream, inf_enable)
     result = decode(decoded.data, desc.signed, final=decoded.complete, pb_built=pb_built)
+
+    # only the bitmap-in bytes of rows that were decoded are read, so a window of a count near 2^32
+    # costs no more than its stream
+    bitmap_in = b""
+    if desc.bmi_read:
+        reads.append((ReadId.BITMAP, desc.bmi_addr & ~0x3F, desc.bitmap_len))
+        needed = (min(desc.count, len(result.words)) + 7) // 8
+        if needed:
+            bitmap_in = bytes(read_mem(desc.bmi_addr & ~0x3F, needed))
     run_firsts = [run.first for run in result.runs]
 
     def run_of(index):
@@ -335,7 +353,8 @@ def run_job(desc, read_mem, *, inf_enable, flt_enable, filter_built=False, pb_bu
         bitmap = _bitmap(flags) if desc.bmo_written else None
         done = Record(Status.DONE, values=desc.count, rows=len(chosen), out_bytes=len(output),
                       bmo_bytes=len(bitmap) if bitmap is not None else 0)
-        return Expected([Outcome(done)], output, bitmap, windows, reads, decoded.data)
+        return Expected([Outcome(done)], output, bitmap, windows, reads, decoded.data,
+                        bitmap_rows=desc.count, count=desc.count)
 
     # accepted outcomes
     candidates.sort(key=lambda candidate: (candidate.where, candidate.unit))
@@ -349,5 +368,8 @@ def run_job(desc, read_mem, *, inf_enable, flt_enable, filter_built=False, pb_bu
         if engine_first or candidate.unit < first.unit and candidate.unit not in units:
             outcomes.append(candidate.outcome)
             units.add(candidate.unit)
-    bitmap = _bitmap(flags[:good - good % 8]) if desc.bmo_written else None
-    return Expected(outcomes, output[:desc.out_cap], bitmap, windows, reads, decoded.data)
+    # an ended job's bitmap holds the rows that reached the filter, and the partial last byte keeps
+    # the bits of later rows undecided
+    bitmap = _bitmap(flags) if desc.bmo_written else None
+    return Expected(outcomes, output[:desc.out_cap], bitmap, windows, reads, decoded.data,
+                    bitmap_rows=good, count=desc.count)

@@ -314,6 +314,29 @@ def test_filter_modes():
             assert expected.window(WriteId.BITMAP) == (BITMAP_OUT, 11)
 
 
+def test_ended_job_bitmap_rows():
+    rng = random.Random(8)
+    values = [rng.randrange(1000) for _ in range(13)]
+    encoder = Encoder(False)
+    encoder.direct(values)
+    chosen = sum(1 << row for row, value in enumerate(values) if value < 500)
+
+    # the stream ends after 13 of 20 rows, so byte 1 holds five decided rows and byte 2 only padding
+    desc, memory = job(bytes(encoder.data), 20, width=Width.W16, mode=Mode.PRED, op_a=Op.LT, bound_a=500,
+                       op_b=Op.NE, bound_b=MASK64, bmo_enable=True)
+    expected = run(desc, memory, filter_built=True)
+    assert expected.code == Err.DEC_COUNT_SHORT
+    assert expected.bitmap == chosen.to_bytes(2, "little") and expected.bitmap_rows == 13
+    assert [expected.bitmap_mask(offset) for offset in range(3)] == [0xFF, 0x1F, 0xF0]
+    assert expected.bitmap_byte(2) == 0
+
+    # a count near 2^32 reads only the bitmap-in bytes of the decoded rows
+    desc, memory = job(bytes(encoder.data), 0xFFFF_FFFF, width=Width.W16, mode=Mode.BITMAP, out_cap=64)
+    memory.put(BITMAP_IN, b"\x55\x01")
+    expected = run(desc, memory, filter_built=True)
+    assert expected.code == Err.DEC_COUNT_SHORT and expected.output == le(values[0:9:2], 2)
+
+
 def test_unsigned_predicate_compares_unsigned():
     encoder = Encoder(False)
     encoder.direct([1, MASK64, 1 << 63, 5])
