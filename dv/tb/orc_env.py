@@ -10,7 +10,7 @@ from cocotb.handle import Immediate
 from cocotb.triggers import ClockCycles, Event, FallingEdge, RisingEdge, SimTimeoutError, Timer, with_timeout
 from cocotbext.axi import AxiLiteBus, AxiLiteMaster, AxiResp
 
-from orc_mem import BEAT_BYTES, CLOCK_PS, OrcMemory, cycle_now
+from orc_mem import BEAT_BYTES, CLOCK_PS, PAGE_BYTES, OrcMemory, cycle_now
 
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "model"))
 
@@ -106,8 +106,7 @@ class Job:
     index: int = None
     descriptor: object = None
     expected: object = None
-    old_output: bytes = b""
-    old_bitmap: bytes = b""
+    kept: dict = field(default_factory=dict)
     outcomes: list = None
     also: list = field(default_factory=list)
     noise: int = 0
@@ -174,6 +173,7 @@ class OrcEnv:
         for job in self.live:
             job.cancelled = True
             job.done.set()
+            self.forget(job)
         self.live.clear()
         self.tail = 0
         self.handed_over = 0
@@ -296,12 +296,14 @@ class OrcEnv:
                                         flt_enable=bool(self.flt_enable), filter_built=job.filter_built,
                                         pb_built=PB_BUILT)
         job.windows = writable_windows(job.expected)
-        out = job.windows.get(WID_OUTPUT)
-        if out is not None:
-            job.old_output = self.mem.memory.read(out.address, out.length)
-        bitmap = job.windows.get(WID_BITMAP)
-        if bitmap is not None:
-            job.old_bitmap = self.mem.memory.read(bitmap.address, bitmap.length)
+        for ident in (WID_OUTPUT, WID_BITMAP):
+            window = job.windows.get(ident)
+            if window is not None:
+                job.kept[ident] = self.mem.memory.watch(window.address, window.length)
+
+    def forget(self, job):
+        for kept in job.kept.values():
+            self.mem.memory.unwatch(kept)
 
     async def write_slot(self, slot, words):
         events = [self.lite.init_write(RING_BASE + 64 * slot + 4 * index, word.to_bytes(4, "little"))
@@ -509,28 +511,76 @@ class OrcEnv:
             lines += [f"  accepted {outcome}" for outcome in outcomes]
             raise AssertionError("\n".join(lines))
         self._check_windows(job, match.record.status == STATUS_DONE)
+        self.forget(job)
         return match
 
+    def old_bytes(self, job, ident, address, length):
+        return self.mem.memory.read(address, length, job.kept.get(ident))
+
     def _check_windows(self, job, exact):
-        for ident, old, new in ((WID_OUTPUT, job.old_output, bytes(job.expected.output)),
-                                (WID_BITMAP, job.old_bitmap, bytes(job.expected.bitmap or b""))):
+        # the result bytes are compared, and past them only the pages written since the hand-over,
+        # because every other byte of the window still holds its old value
+        for ident in (WID_OUTPUT, WID_BITMAP):
             window = job.windows.get(ident)
             if window is None:
                 continue
-            seen = self.mem.memory.read(window.address, window.length)
-            correct = new[:window.length] + old[len(new):]
-            if seen == correct:
-                continue
-            name = "output" if ident == WID_OUTPUT else "bitmap"
-            for offset in range(window.length):
-                correct = new[offset] if offset < len(new) else old[offset]
-                allowed = (correct,) if exact else (old[offset], correct)
-                if seen[offset] not in allowed:
-                    raise AssertionError(
-                        f"'{job.label}' (ring {job.index}) {name} byte {offset} at "
-                        f"{window.address + offset:#x}: expected "
-                        f"{' or '.join(f'{value:#04x}' for value in allowed)}, seen {seen[offset]:#04x} "
-                        f"({len(new)} result bytes, {'done' if exact else 'ended early'})")
+            result = window_result(job.expected, ident)
+            head = min(len(result), window.length)
+            spans = [(0, head)]
+            for number in sorted(job.kept.get(ident, ())):
+                low = max(head, number * PAGE_BYTES - window.address)
+                high = min(window.length, (number + 1) * PAGE_BYTES - window.address)
+                if low < high:
+                    spans.append((low, high))
+            for low, high in spans:
+                seen = self.mem.memory.read(window.address + low, high - low)
+                old = self.old_bytes(job, ident, window.address + low, high - low)
+                if seen == result[low:high] + old[max(head - low, 0):]:
+                    continue
+                for offset in range(low, high):
+                    rule = WindowByte(job.expected, ident, offset, old[offset - low], exact)
+                    if not rule.accepts(seen[offset - low]):
+                        name = "output" if ident == WID_OUTPUT else "bitmap"
+                        raise AssertionError(
+                            f"'{job.label}' (ring {job.index}) {name} byte {offset} at "
+                            f"{window.address + offset:#x}: expected {rule}, seen {seen[offset - low]:#04x} "
+                            f"({len(result)} result bytes, {'done' if exact else 'ended early'})")
+
+
+def window_result(expected, ident):
+    return bytes(expected.output if ident == WID_OUTPUT else expected.bitmap or b"")
+
+
+class WindowByte:
+    # what one byte of a job's output or bitmap window may hold after its record; a job that ended
+    # early leaves each output byte old or correct and each bitmap bit old or, for a row it
+    # decided, its result
+    def __init__(self, expected, ident, offset, old, exact):
+        result = window_result(expected, ident)
+        self.old = old
+        self.exact = exact
+        self.correct = result[offset] if offset < len(result) else old
+        self.mask = 0xFF if offset < len(result) else 0
+        if ident == WID_BITMAP and not exact:
+            self.correct = expected.bitmap_byte(offset)
+            self.mask = expected.bitmap_mask(offset)
+        self.bitwise = ident == WID_BITMAP and not exact
+
+    def accepts(self, value):
+        if self.exact or not self.mask:
+            return value == (self.correct if self.mask else self.old)
+        if not self.bitwise:
+            return value in (self.old, self.correct)
+        changed = value ^ self.old
+        return not changed & ~self.mask & 0xFF and not changed & (value ^ self.correct)
+
+    def __str__(self):
+        if self.exact or not self.mask:
+            return f"{self.correct if self.mask else self.old:#04x}"
+        if not self.bitwise or self.mask == 0xFF:
+            return f"{self.old:#04x} or {self.correct:#04x}" + (" bit by bit" if self.bitwise else "")
+        return (f"{self.old:#04x} with the bits {self.mask:#04x} either old or as in "
+                f"{self.correct & self.mask:#04x}")
 
 
 def make_descriptor(fields):

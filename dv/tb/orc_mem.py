@@ -22,6 +22,7 @@ class SparseMemory:
     def __init__(self, seed=0):
         self.seed = seed
         self.pages = {}
+        self.watches = []
 
     # untouched pages read as a fixed pseudo-random pattern, so stray bytes past a
     # stream end or a window are never zero by accident
@@ -32,12 +33,36 @@ class SparseMemory:
             self.pages[number] = page
         return page
 
-    def read(self, address, length):
+    # a watch keeps the contents that each page of its range had before its first write, so a
+    # window of any size can be compared with its old bytes where it was written
+    def watch(self, address, length):
+        kept = {}
+        if length > 0:
+            self.watches.append((address, address + length, kept))
+        return kept
+
+    def unwatch(self, kept):
+        self.watches = [watch for watch in self.watches if watch[2] is not kept]
+
+    def _keep(self, address, length):
+        for low, high, kept in self.watches:
+            first = max(low, address)
+            last = min(high, address + length)
+            if first >= last:
+                continue
+            for number in range(first // PAGE_BYTES, (last - 1) // PAGE_BYTES + 1):
+                if number not in kept:
+                    kept[number] = bytes(self._page(number))
+
+    def read(self, address, length, kept=None):
+        # with kept, the bytes as they were when that watch began
         out = bytearray()
         while length > 0:
             offset = address % PAGE_BYTES
             take = min(length, PAGE_BYTES - offset)
-            out += self._page(address // PAGE_BYTES)[offset:offset + take]
+            number = address // PAGE_BYTES
+            page = kept.get(number) if kept else None
+            out += (page if page is not None else self._page(number))[offset:offset + take]
             address = (address + take) % ADDR_SPACE
             length -= take
         return bytes(out)
@@ -48,11 +73,14 @@ class SparseMemory:
         while position < len(data):
             offset = address % PAGE_BYTES
             take = min(len(data) - position, PAGE_BYTES - offset)
+            self._keep(address, take)
             self._page(address // PAGE_BYTES)[offset:offset + take] = data[position:position + take]
             address = (address + take) % ADDR_SPACE
             position += take
 
     def write_beat(self, address, data, strobe):
+        if strobe:
+            self._keep(address, BEAT_BYTES)
         page = self._page(address // PAGE_BYTES)
         offset = address % PAGE_BYTES
         for lane in range(BEAT_BYTES):

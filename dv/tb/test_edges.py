@@ -368,9 +368,8 @@ async def test_edge_bitmap_capacity(dut):
     for job in jobs:
         await env.submit(job)
         if "short" in job.label and job.expected.bitmap is not None:
-            # the model keeps only the whole bytes of an ended job's bitmap, but every bitmap byte is a
-            # correct result here because overflow stops the output only
-            job.expected.bitmap = model_expected(env, job, out_cap=1 << 20).bitmap
+            # overflow stops the output only, so the model decides every row of the bitmap
+            assert job.expected.bitmap_rows == job.fields["count"], f"'{job.label}' leaves rows undecided"
     for job in jobs:
         await env.wait_job(job)
         env.check(job)

@@ -69,6 +69,15 @@ class WriteGuard:
                 continue
             result = job.expected.output if ident == WID_OUTPUT else (job.expected.bitmap or b"")
             offset = byte - window.address
+            if ident == WID_BITMAP and job.expected.bitmap_mask(offset) != 0xFF:
+                # a byte with rows the job never reached may change only in the bits of rows it did
+                old = self.env.old_bytes(job, ident, byte, 1)[0]
+                rule = orc.WindowByte(job.expected, ident, offset, old, exact=False)
+                if not rule.accepts(value):
+                    raise AssertionError(
+                        f"write of {value:#04x} at {byte:#x} (AWID {ident}) into '{job.label}' (ring {job.index}) "
+                        f"bitmap byte {offset}: model allows {rule}")
+                return
             if offset >= len(result) or result[offset] != value:
                 wanted = f"{result[offset]:#04x}" if offset < len(result) else "no write"
                 raise AssertionError(
