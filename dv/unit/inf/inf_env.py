@@ -60,10 +60,12 @@ class Chunk:
         self.body = bytes(body)
         self.hdr_off = hdr_off
         self.engine_wanted = engine
-        self.exact = exact
         result = chunks.inflate(self.body, job.limit)
         self.expected = result.data
         self.fault = result.fault
+        if exact is not None and (self.fault is None or self.fault.offset != exact):
+            raise AssertionError(f"stimulus: {self.name} is meant to fail on body byte {exact}, "
+                                 f"zlib says {self.describe()}")
         self.address = None
         self.engine = None
         self.ticket_cycle = None
@@ -87,11 +89,16 @@ class Chunk:
             return range(0)
         return range(self.address // BEAT_BYTES, (self.address + len(self.body) - 1) // BEAT_BYTES + 1)
 
+    @property
+    def fault_offset(self):
+        return self.body_start + self.fault.offset
+
     def describe(self):
         if self.fault is None:
             return f"accept, {len(self.expected)} bytes"
         codes = "/".join(f"{code:#04x}" for code in sorted(self.fault.codes))
-        return f"reject {codes} near body byte {self.fault.offset}, {len(self.expected)} bytes before it"
+        return (f"reject {codes} at stream byte {self.fault_offset} (body byte {self.fault.offset}), "
+                f"{len(self.expected)} bytes before it, {self.fault.rule}")
 
 
 class Job:
@@ -525,19 +532,14 @@ class InfEnv:
             job.extra_errors += 1
             self.cover["repeat_errors"] += 1
             return
-        chunk = None
-        for candidate in job.ticketed():
-            if candidate.body_start <= offset <= candidate.body_start + len(candidate.body):
-                chunk = candidate
+        # any engine of the job may report first, but only on the exact byte of its own chunk's fault
+        faulty = [candidate for candidate in job.ticketed() if candidate.fault is not None]
+        chunk = next((candidate for candidate in faulty if candidate.fault_offset == offset), None)
         if chunk is None:
-            spans = ", ".join(f"[{c.body_start}, {c.body_start + len(c.body)}]" for c in job.ticketed())
-            self.fail(f"{where}: offset outside every chunk body of {job.name} ({spans})")
-        if chunk.fault is None:
-            self.fail(f"{where}: zlib accepts {chunk.name} ({chunk.describe()})")
+            expected = "; ".join(f"{candidate.name} {candidate.describe()}" for candidate in faulty)
+            self.fail(f"{where}: no fault of {job.name} at this byte ({expected or 'zlib accepts every chunk'})")
         if code not in chunk.fault.codes:
             self.fail(f"{where}: {chunk.name} expects {chunk.describe()}")
-        if chunk.exact is not None and offset != chunk.body_start + chunk.exact:
-            self.fail(f"{where}: {chunk.name} has its fault at stream byte {chunk.body_start + chunk.exact}")
         job.error = (code, offset, chunk)
         self.cover["errors"] += 1
         self.schedule_kill(job, self.rng.randint(*self.kill_delay))
