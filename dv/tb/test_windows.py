@@ -100,7 +100,6 @@ async def test_window_large_bitmaps(dut):
         if "op_a" not in fields:
             fields.update(op_a=Op.GT, bound_a=values[rows // 3], op_b=Op.NE, bound_b=values[5])
         jobs.append(env.job(stream, count, width=width, label=label, **fields))
-        return values
 
     top_bitmap = (CAPACITY_MAX + 7) // 8
     add("bitmap-out of count 2^32 - 1 ending at 2^40", 6000, CAPACITY_MAX, mode=Mode.PRED, bmo_enable=True,
