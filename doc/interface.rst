@@ -631,6 +631,10 @@ output passes the limit, or in a stored block on the first data byte past the li
 falls on the end of the chunk body (header offset + 3 + length), and 0x2E on the byte after
 the one that holds the final block's last bit.
 
+Two faults of one chunk can fall on the same byte, for example when the byte whose literal
+takes the output past the chunk-size limit also completes a later invalid distance. The
+record then carries that byte's offset, and the block may report the code of either fault.
+
 When several units report an error for one job in the same cycle, the one listed first
 wins: hw_job, hw_chk, hw_inf, hw_stg, hw_hdr, hw_dec.
 

@@ -139,13 +139,31 @@ def _inflate_stepwise(body, limit, block=4096):
             try:
                 out += engine.decompress(piece[offset:offset + 1])
             except zlib.error as error:
-                return Inflated(bytes(out), _reject(error, position + offset))
+                fault = _reject(error, position + offset)
+                passed = _output_past_limit(body[:position + offset + 1], limit, fault.code == Err.INF_DIST_FAR)
+                if passed is None:
+                    return Inflated(bytes(out), fault)
+                return Inflated(passed, Fault(fault.code, fault.offset, codes=fault.codes | {Err.INF_OVER_LIMIT},
+                                              rule=f"{fault.rule}, where the output also passes {limit} bytes"))
             if len(out) > limit:
                 return Inflated(bytes(out[:limit]), Fault(
                     Err.INF_OVER_LIMIT, position + offset,
                     rule=f"zlib output passes {limit} bytes on body byte {position + offset}"))
         position += len(piece)
     raise AssertionError("zlib accepted stepwise what it rejected whole")
+
+
+def _output_past_limit(prefix, limit, far):
+    # zlib keeps no output of a call that fails, so the body up to the failing byte is fed again with
+    # room for the limit only, and zlib stops without the fault when a symbol before it needs more.
+    # A distance too far back is checked only once there is room to copy, so that fault gets one byte
+    # more, or its own match would count.
+    engine = zlib.decompressobj(WBITS)
+    try:
+        out = engine.decompress(prefix, limit + 1 if far else limit)
+    except zlib.error:
+        return None
+    return out[:limit]
 
 
 @dataclass

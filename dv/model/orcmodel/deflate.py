@@ -115,3 +115,42 @@ def faulty_body(code):
     if code == Err.INF_DIST_FAR:
         return fixed_block().code(1, 7).code(0, 5).bytes() + b"\0"
     raise ValueError(f"no crafted body for {code!r}")
+
+
+# zero has a one-bit code, so one byte can hold the literal that passes a chunk-size limit and a
+# later faulty match; the lone distance code is 48 (code 0 and four extra bits) and code 1 is unused
+LIMIT_LITERALS = {0: 1, 256: 2, 257: 2}
+LIMIT_DISTANCE = 10
+
+
+def zeros_then_fault(literals, fault):
+    cl_lengths = {1: 2, 2: 2, 17: 2, 18: 2}
+    cl_codes = canonical(cl_lengths)
+    bits = dynamic_header(258, LIMIT_DISTANCE + 1, cl_lengths)
+
+    def length(symbol, *extra):
+        bits.code(cl_codes[symbol], cl_lengths[symbol])
+        if extra:
+            bits.put(*extra)
+
+    # code lengths
+    length(1)
+    length(18, 138 - 11, 7)
+    length(18, 117 - 11, 7)
+    length(2)
+    length(2)
+    length(17, LIMIT_DISTANCE - 3, 3)
+    length(1)
+
+    # zeros and the faulty match of length 3
+    codes = canonical(LIMIT_LITERALS)
+    for _ in range(literals):
+        bits.code(codes[0], 1)
+    bits.code(codes[257], 2)
+    if fault == Err.INF_DIST_FAR:
+        bits.code(0, 1).put(15, 4)
+    elif fault == Err.INF_DIST_SYMBOL:
+        bits.code(1, 1)
+    else:
+        raise ValueError(f"no zero run ends in {fault!r}")
+    return bits.bytes()

@@ -4,7 +4,7 @@ import zlib
 import pytest
 
 from orcmodel import chunks
-from orcmodel.deflate import faulty_body
+from orcmodel.deflate import faulty_body, zeros_then_fault
 from orcmodel.desc import Err
 
 
@@ -139,6 +139,33 @@ def bytewise(body, limit):
         if engine.eof and engine.unused_data:
             return Err.INF_TRAILING, offset
     return (None, None) if engine.eof else (Err.INF_TRUNCATED, len(body))
+
+
+# zeros ahead of the faulty match: the same byte as the zero that passes the limit, one more, or one fewer
+LIMIT_SHIFTS = ((0, 1), (1, 9), (-1, -7))
+
+
+@pytest.mark.parametrize("code", (Err.INF_DIST_FAR, Err.INF_DIST_SYMBOL))
+def test_limit_and_fault_on_one_byte(code):
+    limit = 34
+    kind, passed = bytewise(zeros_then_fault(limit + 16, code), limit)
+    assert kind == Err.INF_OVER_LIMIT
+    for shift, extra in LIMIT_SHIFTS:
+        body = zeros_then_fault(limit + extra, code)
+        message, failed = bytewise(body, 1 << 20)
+        assert isinstance(message, str) and failed == passed + shift
+        fault = chunks.inflate(body, limit).fault
+        if shift == 0:
+            assert fault.codes == {code, Err.INF_OVER_LIMIT} and fault.offset == passed
+            assert chunks.inflate(body, limit).data == bytes(limit)
+        elif shift == 1:
+            assert fault.codes == {Err.INF_OVER_LIMIT} and fault.offset == passed
+        else:
+            assert fault.codes == {code} and fault.offset == failed
+
+    # output that only reaches the limit leaves the match's own fault alone
+    body = zeros_then_fault(limit + 1, code)
+    assert chunks.inflate(body, limit + 1).fault.codes == {code}
 
 
 def damaged(rng, body):

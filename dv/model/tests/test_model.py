@@ -3,7 +3,7 @@ import random
 import pytest
 
 from orcmodel import chunks
-from orcmodel.deflate import faulty_body
+from orcmodel.deflate import faulty_body, zeros_then_fault
 from orcmodel.desc import Codec, Descriptor, Err, Mode, Op, Record, Status, Width, WriteId
 from orcmodel.model import aborted, bus_error, run_job
 from orcmodel.rlev2 import MASK64, Encoder, patched_base_run
@@ -280,6 +280,21 @@ def test_inflate_faults_through_model():
     desc.count = 501
     assert [outcome.record.code for outcome in run(desc, memory, inf_enable=True).outcomes] == \
         [Err.INF_OVER_LIMIT]
+
+
+def test_limit_and_fault_on_one_byte_through_model():
+    lead = chunks.frame(bytes(30), [(30, "zlib")])
+    for code in (Err.INF_DIST_FAR, Err.INF_DIST_SYMBOL):
+        body = zeros_then_fault(35, code)
+        stream = lead + chunks.header(len(body), False) + body
+        desc, memory = job(stream, 200, width=Width.W8, codec=Codec.ZLIB, chunk_limit=34)
+        expected = run(desc, memory, inf_enable=True)
+        assert [outcome.codes for outcome in expected.outcomes] == [{code, Err.INF_OVER_LIMIT}]
+        assert error(expected)[2:] == (len(lead) + 3 + 17, 0)
+        accepted = [Record(Status.ERROR, seen, len(lead) + 3 + 17) for seen in (code, Err.INF_OVER_LIMIT)]
+        assert all(expected.matches(record) for record in accepted)
+        assert not expected.matches(Record(Status.ERROR, Err.INF_LITLEN_SYMBOL, len(lead) + 3 + 17))
+        assert not expected.matches(Record(Status.ERROR, code, len(lead) + 3 + 16))
 
 
 def test_filter_modes():
