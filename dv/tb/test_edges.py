@@ -3,7 +3,7 @@ from dataclasses import replace
 
 import cocotb
 from cocotb.triggers import ClockCycles
-from orcmodel import Err, Mode, Op, chunks, rlev2
+from orcmodel import Err, Mode, Op, chunks, deflate, rlev2
 from orcmodel import model as orcmodel
 
 import orc_env as orc
@@ -1037,6 +1037,59 @@ async def test_edge_inflate_codes(dut):
     for job in jobs:
         expect(job, Err.INF_OVER_LIMIT if "short" in job.label else Err.NONE)
     await env.finish()
+
+
+def zlib_stop(body, limit):
+    # body byte on which zlib, fed one byte at a time, rejects the body or passes the limit
+    engine = zlib.decompressobj(-15)
+    size = 0
+    for offset in range(len(body)):
+        try:
+            size += len(engine.decompress(body[offset:offset + 1]))
+        except zlib.error as error:
+            return str(error), offset
+        if size > limit:
+            return "limit", offset
+    return None, None
+
+
+@cocotb.test(timeout_time=5, timeout_unit="ms")
+async def test_edge_limit_meets_fault(dut):
+    env = await orc.make_env(dut, "test_edge_limit_meets_fault")
+    limit = 34
+    lead = chunks.frame(bytes(30), [(30, chunks.ZLIB)])
+    body_start = len(lead) + chunks.HEADER_BYTES
+    jobs = []
+    for code in (Err.INF_DIST_FAR, Err.INF_DIST_SYMBOL):
+        stop, passed = zlib_stop(deflate.zeros_then_fault(limit + 16, code), limit)
+        assert stop == "limit", f"zlib gives {stop} for zeros alone"
+
+        # faulty match on the byte whose zero passes the limit, one byte later and one byte earlier
+        for shift, zeros, codes, where in ((0, limit + 1, {code, Err.INF_OVER_LIMIT}, "on the byte"),
+                                           (1, limit + 9, {Err.INF_OVER_LIMIT}, "one byte after"),
+                                           (-1, limit - 7, {code}, "one byte before")):
+            body = deflate.zeros_then_fault(zeros, code)
+            stop, failed = zlib_stop(body, 1 << 20)
+            assert stop not in (None, "limit") and failed == passed + shift, \
+                f"zlib rejects body byte {failed} ({stop}), the zeros pass the limit on body byte {passed}"
+            job = env.job(lead + chunks.header(len(body), False) + body, 200, width=8, codec=CODEC_ZLIB,
+                          chunk_limit=limit, label=f"{code.name} {where} that passes the limit")
+            outcomes = [(outcome.codes, outcome.record.stream_offset)
+                        for outcome in model_expected(env, job).outcomes]
+            assert outcomes == [(codes, body_start + min(passed, failed))], \
+                f"model gives {outcomes} for '{job.label}'"
+            jobs.append(job)
+
+    # every record is checked before the first mismatch is raised
+    await env.run(jobs, check=False)
+    problems = []
+    for job in jobs:
+        try:
+            env.check(job)
+        except AssertionError as error:
+            problems.append(str(error))
+    await env.finish()
+    assert not problems, "\n".join(problems)
 
 
 def direct_bytes(body):
