@@ -1039,20 +1039,6 @@ async def test_edge_inflate_codes(dut):
     await env.finish()
 
 
-def zlib_stop(body, limit):
-    # body byte on which zlib, fed one byte at a time, rejects the body or passes the limit
-    engine = zlib.decompressobj(-15)
-    size = 0
-    for offset in range(len(body)):
-        try:
-            size += len(engine.decompress(body[offset:offset + 1]))
-        except zlib.error as error:
-            return str(error), offset
-        if size > limit:
-            return "limit", offset
-    return None, None
-
-
 @cocotb.test(timeout_time=5, timeout_unit="ms")
 async def test_edge_limit_meets_fault(dut):
     env = await orc.make_env(dut, "test_edge_limit_meets_fault")
@@ -1061,16 +1047,16 @@ async def test_edge_limit_meets_fault(dut):
     body_start = len(lead) + chunks.HEADER_BYTES
     jobs = []
     for code in (Err.INF_DIST_FAR, Err.INF_DIST_SYMBOL):
-        stop, passed = zlib_stop(deflate.zeros_then_fault(limit + 16, code), limit)
-        assert stop == "limit", f"zlib gives {stop} for zeros alone"
+        stop, passed = deflate.bytewise(deflate.zeros_then_fault(limit + 16, code), limit)
+        assert stop == Err.INF_OVER_LIMIT, f"zlib gives {stop} for zeros alone"
 
         # faulty match on the byte whose zero passes the limit, one byte later and one byte earlier
         for shift, zeros, codes, where in ((0, limit + 1, {code, Err.INF_OVER_LIMIT}, "on the byte"),
                                            (1, limit + 9, {Err.INF_OVER_LIMIT}, "one byte after"),
                                            (-1, limit - 7, {code}, "one byte before")):
             body = deflate.zeros_then_fault(zeros, code)
-            stop, failed = zlib_stop(body, 1 << 20)
-            assert stop not in (None, "limit") and failed == passed + shift, \
+            stop, failed = deflate.bytewise(body, 1 << 20)
+            assert isinstance(stop, str) and failed == passed + shift, \
                 f"zlib rejects body byte {failed} ({stop}), the zeros pass the limit on body byte {passed}"
             job = env.job(lead + chunks.header(len(body), False) + body, 200, width=8, codec=CODEC_ZLIB,
                           chunk_limit=limit, label=f"{code.name} {where} that passes the limit")

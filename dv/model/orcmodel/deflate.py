@@ -1,3 +1,5 @@
+import zlib
+
 from .desc import Err
 
 CL_ORDER = (16, 17, 18, 0, 8, 7, 9, 6, 10, 5, 11, 4, 12, 3, 13, 2, 14, 1, 15)
@@ -154,3 +156,19 @@ def zeros_then_fault(literals, fault):
     else:
         raise ValueError(f"no zero run ends in {fault!r}")
     return bits.bytes()
+
+
+def bytewise(body, limit):
+    # plain reference for the tests: zlib fed one byte at a time from the start
+    engine = zlib.decompressobj(-15)
+    size = 0
+    for offset in range(len(body)):
+        try:
+            size += len(engine.decompress(body[offset:offset + 1]))
+        except zlib.error as error:
+            return str(error), offset
+        if size > limit:
+            return Err.INF_OVER_LIMIT, offset
+        if engine.eof and engine.unused_data:
+            return Err.INF_TRAILING, offset
+    return (None, None) if engine.eof else (Err.INF_TRUNCATED, len(body))

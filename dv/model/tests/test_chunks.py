@@ -4,7 +4,7 @@ import zlib
 import pytest
 
 from orcmodel import chunks
-from orcmodel.deflate import faulty_body, zeros_then_fault
+from orcmodel.deflate import bytewise, faulty_body, zeros_then_fault
 from orcmodel.desc import Err
 
 
@@ -123,22 +123,6 @@ def test_stored_block_over_limit():
     for limit in (1, 150, 299):
         fault = chunks.inflate(body, limit).fault
         assert tuple(fault) == (Err.INF_OVER_LIMIT, 5 + limit)
-
-
-def bytewise(body, limit):
-    # plain reference: zlib fed one byte at a time from the start
-    engine = zlib.decompressobj(-15)
-    size = 0
-    for offset in range(len(body)):
-        try:
-            size += len(engine.decompress(body[offset:offset + 1]))
-        except zlib.error as error:
-            return str(error), offset
-        if size > limit:
-            return Err.INF_OVER_LIMIT, offset
-        if engine.eof and engine.unused_data:
-            return Err.INF_TRAILING, offset
-    return (None, None) if engine.eof else (Err.INF_TRUNCATED, len(body))
 
 
 # zeros ahead of the faulty match: the same byte as the zero that passes the limit, one more, or one fewer
