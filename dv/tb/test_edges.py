@@ -1051,7 +1051,7 @@ async def test_edge_limit_meets_fault(dut):
         assert stop == Err.INF_OVER_LIMIT, f"zlib gives {stop} for zeros alone"
 
         # faulty match on the byte whose zero passes the limit, one byte later and one byte earlier
-        for shift, zeros, codes, where in ((0, limit + 1, {code, Err.INF_OVER_LIMIT}, "on the byte"),
+        for shift, zeros, codes, where in ((0, limit + 1, {code, Err.INF_OVER_LIMIT}, "on the byte of"),
                                            (1, limit + 9, {Err.INF_OVER_LIMIT}, "one byte after"),
                                            (-1, limit - 7, {code}, "one byte before")):
             body = deflate.zeros_then_fault(zeros, code)
@@ -1059,7 +1059,7 @@ async def test_edge_limit_meets_fault(dut):
             assert isinstance(stop, str) and failed == passed + shift, \
                 f"zlib rejects body byte {failed} ({stop}), the zeros pass the limit on body byte {passed}"
             job = env.job(lead + chunks.header(len(body), False) + body, 200, width=8, codec=CODEC_ZLIB,
-                          chunk_limit=limit, label=f"{code.name} {where} that passes the limit")
+                          chunk_limit=limit, label=f"{code.name} {where} the zero past the limit")
             outcomes = [(outcome.codes, outcome.record.stream_offset)
                         for outcome in model_expected(env, job).outcomes]
             assert outcomes == [(codes, body_start + min(passed, failed))], \
@@ -1070,6 +1070,7 @@ async def test_edge_limit_meets_fault(dut):
     await env.run(jobs, check=False)
     problems = []
     for job in jobs:
+        dut._log.info("%s: %s", job.label, orc.describe_record(job.record))
         try:
             env.check(job)
         except AssertionError as error:
