@@ -239,7 +239,7 @@ bind hw_job hw_job_sva u_sva (
     .fetch_alloc_code   (fetch_alloc_code),
     .fetch_alloc_index  (fetch_alloc_index),
     .slots_used         (table_slots_used),
-    .alloc_ptr          (u_table.alloc_ptr_q[1:0]),
-    .free_ptr           (u_table.free_ptr_q[1:0]),
-    .slot_state         (u_table.state_q)
+    .alloc_ptr          (u_slots.alloc_ptr_q[1:0]),
+    .free_ptr           (u_slots.free_ptr_q[1:0]),
+    .slot_state         (u_slots.state_q)
 );

@@ -185,7 +185,7 @@ module hw_job_table_sva (
 
 endmodule
 
-bind hw_job_table hw_job_table_sva u_table_sva (
+bind hw_job_slots hw_job_table_sva u_table_sva (
     .clk                  (clk),
     .rst_n                (rst_n),
     .fetch_alloc_valid    (fetch_alloc_valid),

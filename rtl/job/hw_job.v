@@ -312,6 +312,7 @@ module hw_job #(
   wire [HW_SLOTS*HW_ALIGN_ADDR_W-1:0] job_out_addr;
   wire [HW_SLOTS*HW_COUNT_W-1:0] job_out_cap;
   wire [HW_SLOTS*HW_ALIGN_ADDR_W-1:0] job_bmo_addr;
+  wire [HW_SLOT_W-1:0] table_alloc_slot;
 
   // read streamer
   wire [HW_SLOTS-1:0] job_kill_next;
@@ -412,20 +413,13 @@ module hw_job #(
       .fetch_alloc_desc(fetch_alloc_desc)
   );
 
-  hw_job_table u_table (
+  hw_job_config u_config (
       .clk(clk),
-      .rst_n(rst_n),
       .fetch_alloc_valid(fetch_alloc_valid),
-      .fetch_alloc_index(fetch_alloc_index),
       .fetch_alloc_aborted(fetch_alloc_aborted),
       .fetch_alloc_code(fetch_alloc_code),
       .fetch_alloc_desc(fetch_alloc_desc),
-      .fetch_abort_marked(fetch_abort_marked),
-      .fetch_busy(fetch_busy),
-      .fetch_marked_any(fetch_marked_any),
-      .regs_abort_valid(regs_abort_valid),
-      .regs_abort_all(regs_abort_all),
-      .regs_abort_index(regs_abort_index),
+      .table_alloc_slot(table_alloc_slot),
       .job_stream_addr(job_stream_addr),
       .job_stream_len(job_stream_len),
       .job_zlib(job_zlib),
@@ -442,7 +436,25 @@ module hw_job #(
       .job_out_addr(job_out_addr),
       .job_out_cap(job_out_cap),
       .job_bmo_addr(job_bmo_addr),
-      .job_bmo_en(job_bmo_en),
+      .job_bmo_en(job_bmo_en)
+  );
+
+  hw_job_slots u_slots (
+      .clk(clk),
+      .rst_n(rst_n),
+      .fetch_alloc_valid(fetch_alloc_valid),
+      .fetch_alloc_index(fetch_alloc_index),
+      .fetch_alloc_aborted(fetch_alloc_aborted),
+      .fetch_alloc_code(fetch_alloc_code),
+      .fetch_alloc_desc(fetch_alloc_desc),
+      .fetch_abort_marked(fetch_abort_marked),
+      .fetch_busy(fetch_busy),
+      .fetch_marked_any(fetch_marked_any),
+      .regs_abort_valid(regs_abort_valid),
+      .regs_abort_all(regs_abort_all),
+      .regs_abort_index(regs_abort_index),
+      .table_alloc_slot(table_alloc_slot),
+      .job_zlib(job_zlib),
       .job_kill(job_kill),
       .job_kill_next(job_kill_next),
       .js_valid(js_valid),

@@ -1,4 +1,4 @@
-module hw_job_table (
+module hw_job_slots (
     clk,
     rst_n,
     fetch_alloc_valid,
@@ -12,23 +12,8 @@ module hw_job_table (
     regs_abort_valid,
     regs_abort_all,
     regs_abort_index,
-    job_stream_addr,
-    job_stream_len,
+    table_alloc_slot,
     job_zlib,
-    job_chunk_limit,
-    job_width,
-    job_signed,
-    job_count,
-    job_mode,
-    job_op_a,
-    job_op_b,
-    job_bound_a,
-    job_bound_b,
-    job_bmi_addr,
-    job_out_addr,
-    job_out_cap,
-    job_bmo_addr,
-    job_bmo_en,
     job_kill,
     job_kill_next,
     js_valid,
@@ -131,23 +116,8 @@ module hw_job_table (
   input wire regs_abort_valid;
   input wire regs_abort_all;
   input wire [HW_RING_W-1:0] regs_abort_index;
-  output wire [HW_SLOTS*HW_ADDR_W-1:0] job_stream_addr;
-  output wire [HW_SLOTS*HW_SOFF_W-1:0] job_stream_len;
-  output wire [HW_SLOTS-1:0] job_zlib;
-  output wire [HW_SLOTS*HW_CHUNK_LEN_W-1:0] job_chunk_limit;
-  output wire [HW_SLOTS*2-1:0] job_width;
-  output wire [HW_SLOTS-1:0] job_signed;
-  output wire [HW_SLOTS*HW_COUNT_W-1:0] job_count;
-  output wire [HW_SLOTS*3-1:0] job_mode;
-  output wire [HW_SLOTS*3-1:0] job_op_a;
-  output wire [HW_SLOTS*3-1:0] job_op_b;
-  output wire [HW_SLOTS*HW_VALUE_W-1:0] job_bound_a;
-  output wire [HW_SLOTS*HW_VALUE_W-1:0] job_bound_b;
-  output wire [HW_SLOTS*HW_ALIGN_ADDR_W-1:0] job_bmi_addr;
-  output wire [HW_SLOTS*HW_ALIGN_ADDR_W-1:0] job_out_addr;
-  output wire [HW_SLOTS*HW_COUNT_W-1:0] job_out_cap;
-  output wire [HW_SLOTS*HW_ALIGN_ADDR_W-1:0] job_bmo_addr;
-  output wire [HW_SLOTS-1:0] job_bmo_en;
+  output wire [HW_SLOT_W-1:0] table_alloc_slot;
+  input wire [HW_SLOTS-1:0] job_zlib;
   output wire [HW_SLOTS-1:0] job_kill;
   output wire [HW_SLOTS-1:0] job_kill_next;
   output wire js_valid;
@@ -217,24 +187,7 @@ module hw_job_table (
   output wire table_abort_ignored_valid;
   output wire [HW_RING_W-1:0] table_abort_ignored_index;
 
-  // per-slot descriptor fields, fixed from allocation until the slot is freed
-  reg [HW_SLOTS*HW_ADDR_W-1:0] stream_addr_q;
-  reg [HW_SLOTS*HW_SOFF_W-1:0] stream_len_q;
-  reg [HW_SLOTS-1:0] zlib_q;
-  reg [HW_SLOTS*HW_CHUNK_LEN_W-1:0] chunk_limit_q;
-  reg [HW_SLOTS*2-1:0] width_q;
-  reg [HW_SLOTS-1:0] signed_q;
-  reg [HW_SLOTS*HW_COUNT_W-1:0] count_q;
-  reg [HW_SLOTS*3-1:0] mode_q;
-  reg [HW_SLOTS*3-1:0] op_a_q;
-  reg [HW_SLOTS*3-1:0] op_b_q;
-  reg [HW_SLOTS*HW_VALUE_W-1:0] bound_a_q;
-  reg [HW_SLOTS*HW_VALUE_W-1:0] bound_b_q;
-  reg [HW_SLOTS*HW_ALIGN_ADDR_W-1:0] bmi_addr_q;
-  reg [HW_SLOTS*HW_ALIGN_ADDR_W-1:0] out_addr_q;
-  reg [HW_SLOTS*HW_COUNT_W-1:0] out_cap_q;
-  reg [HW_SLOTS*HW_ALIGN_ADDR_W-1:0] bmo_addr_q;
-  reg [HW_SLOTS-1:0] bmo_en_q;
+  // record address and ring index per slot
   reg [HW_ALIGN_ADDR_W-1:0] record_addr_q[0:HW_SLOTS-1];
   reg [HW_RING_W-1:0] ring_index_q[0:HW_SLOTS-1];
 
@@ -282,9 +235,7 @@ module hw_job_table (
   wire [HW_SLOT_W-1:0] alloc_slot;
   wire [HW_SLOT_W-1:0] free_slot;
   wire [PTR_W-1:0] slots_used;
-  wire [31:0] alloc_control;
-  wire [31:0] alloc_addr_hi;
-  wire [2:0] alloc_mode;
+  wire [7:0] alloc_record_hi;
   wire alloc_rejected;
   wire alloc_doomed;
   wire js_fire;
@@ -310,24 +261,6 @@ module hw_job_table (
   integer s;
   integer t;
 
-  // configuration buses
-  assign job_stream_addr = stream_addr_q;
-  assign job_stream_len = stream_len_q;
-  assign job_zlib = zlib_q;
-  assign job_chunk_limit = chunk_limit_q;
-  assign job_width = width_q;
-  assign job_signed = signed_q;
-  assign job_count = count_q;
-  assign job_mode = mode_q;
-  assign job_op_a = op_a_q;
-  assign job_op_b = op_b_q;
-  assign job_bound_a = bound_a_q;
-  assign job_bound_b = bound_b_q;
-  assign job_bmi_addr = bmi_addr_q;
-  assign job_out_addr = out_addr_q;
-  assign job_out_cap = out_cap_q;
-  assign job_bmo_addr = bmo_addr_q;
-  assign job_bmo_en = bmo_en_q;
   assign job_kill = kill_q;
 
   // set whenever kill_q will be set at the next edge, and while it is set
@@ -336,6 +269,7 @@ module hw_job_table (
   // occupancy
   assign alloc_slot = alloc_ptr_q[HW_SLOT_W-1:0];
   assign free_slot = free_ptr_q[HW_SLOT_W-1:0];
+  assign table_alloc_slot = alloc_slot;
   assign slots_used = alloc_ptr_q - free_ptr_q;
   assign table_slots_used = slots_used;
   assign table_slot_free = !slots_used[HW_SLOT_W];
@@ -343,52 +277,16 @@ module hw_job_table (
   assign table_idle = (slots_used == {PTR_W{1'b0}}) && !fetch_busy && !fetch_marked_any &&
                       !(|rd_busy) && !(|wr_busy);
 
-  // descriptor fields at allocation
-  assign alloc_control = fetch_alloc_desc[DESC_W_CONTROL*32+:32];
-  assign alloc_addr_hi = fetch_alloc_desc[DESC_W_ADDR_HI*32+:32];
-  assign alloc_mode = alloc_control[DESC_CTL_MODE_LSB+:DESC_CTL_MODE_W];
   assign alloc_rejected = (fetch_alloc_code != ERR_NONE);
   assign alloc_doomed = alloc_rejected || fetch_alloc_aborted;
 
+  // record address and ring index at allocation
+  assign alloc_record_hi = fetch_alloc_desc[DESC_W_ADDR_HI*32+DESC_HI_REC_LSB+:8];
+
   always @(posedge clk) begin
     if (fetch_alloc_valid) begin
-      stream_addr_q[alloc_slot*HW_ADDR_W+:HW_ADDR_W] <= {
-        alloc_control[DESC_CTL_STREAM_HI_LSB+:DESC_CTL_STREAM_HI_W],
-        fetch_alloc_desc[DESC_W_STREAM_LO*32+:32]
-      };
-      stream_len_q[alloc_slot*HW_SOFF_W+:HW_SOFF_W] <= fetch_alloc_desc[DESC_W_STREAM_LEN*32+:32];
-      zlib_q[alloc_slot] <= (alloc_control[DESC_CTL_CODEC_LSB+:DESC_CTL_CODEC_W] == CODEC_ZLIB);
-      chunk_limit_q[alloc_slot*HW_CHUNK_LEN_W+:HW_CHUNK_LEN_W] <=
-          fetch_alloc_desc[DESC_W_CHUNK_LIMIT*32+:HW_CHUNK_LEN_W];
-      width_q[alloc_slot*2+:2] <= alloc_control[DESC_CTL_WIDTH_LSB+:DESC_CTL_WIDTH_W];
-      signed_q[alloc_slot] <= alloc_control[DESC_CTL_SIGNED_BIT];
-      count_q[alloc_slot*HW_COUNT_W+:HW_COUNT_W] <= fetch_alloc_desc[DESC_W_COUNT*32+:32];
-      mode_q[alloc_slot*3+:3] <= alloc_mode;
-      op_a_q[alloc_slot*3+:3] <= alloc_control[DESC_CTL_OP_A_LSB+:DESC_CTL_OP_W];
-      op_b_q[alloc_slot*3+:3] <= alloc_control[DESC_CTL_OP_B_LSB+:DESC_CTL_OP_W];
-      bound_a_q[alloc_slot*HW_VALUE_W+:HW_VALUE_W] <= {
-        fetch_alloc_desc[DESC_W_BOUND_A_HI*32+:32], fetch_alloc_desc[DESC_W_BOUND_A_LO*32+:32]
-      };
-      bound_b_q[alloc_slot*HW_VALUE_W+:HW_VALUE_W] <= {
-        fetch_alloc_desc[DESC_W_BOUND_B_HI*32+:32], fetch_alloc_desc[DESC_W_BOUND_B_LO*32+:32]
-      };
-      bmi_addr_q[alloc_slot*HW_ALIGN_ADDR_W+:HW_ALIGN_ADDR_W] <= {
-        alloc_addr_hi[DESC_HI_BMI_LSB+:8], fetch_alloc_desc[DESC_W_BMI_LO*32+6+:26]
-      };
-      out_addr_q[alloc_slot*HW_ALIGN_ADDR_W+:HW_ALIGN_ADDR_W] <= {
-        alloc_addr_hi[DESC_HI_OUT_LSB+:8], fetch_alloc_desc[DESC_W_OUT_LO*32+6+:26]
-      };
-      out_cap_q[alloc_slot*HW_COUNT_W+:HW_COUNT_W] <= fetch_alloc_desc[DESC_W_OUT_CAP*32+:32];
-      bmo_addr_q[alloc_slot*HW_ALIGN_ADDR_W+:HW_ALIGN_ADDR_W] <= {
-        alloc_addr_hi[DESC_HI_BMO_LSB+:8], fetch_alloc_desc[DESC_W_BMO_LO*32+6+:26]
-      };
-      bmo_en_q[alloc_slot] <= !alloc_doomed &&
-                              ((alloc_mode == MODE_PRED_BITMAP) ||
-                               ((alloc_mode == MODE_PRED) && alloc_control[DESC_CTL_BMO_EN_BIT]));
-      record_addr_q[alloc_slot] <= {
-        alloc_addr_hi[DESC_HI_REC_LSB+:8], fetch_alloc_desc[DESC_W_REC_LO*32+6+:26]
-      };
-      ring_index_q[alloc_slot] <= fetch_alloc_index;
+      record_addr_q[alloc_slot] <= {alloc_record_hi, fetch_alloc_desc[DESC_W_REC_LO*32+6+:26]};
+      ring_index_q[alloc_slot]  <= fetch_alloc_index;
     end
   end
 
@@ -411,16 +309,16 @@ module hw_job_table (
         err_soff[s*HW_SOFF_W+:HW_SOFF_W]   = inf_err_soff;
       end else if (stg_err_valid && (stg_err_slot == s[HW_SLOT_W-1:0])) begin
         err_code[s*ERR_CODE_W+:ERR_CODE_W] = stg_err_code;
-        err_soff[s*HW_SOFF_W+:HW_SOFF_W]   = zlib_q[s] ? stg_err_soff : stg_err_doff[HW_SOFF_W-1:0];
-        err_doff[s*HW_DOFF_W+:HW_DOFF_W]   = stg_err_doff;
+        err_soff[s*HW_SOFF_W+:HW_SOFF_W] = job_zlib[s] ? stg_err_soff : stg_err_doff[HW_SOFF_W-1:0];
+        err_doff[s*HW_DOFF_W+:HW_DOFF_W] = stg_err_doff;
       end else if (hdr_err_valid && (hdr_err_slot == s[HW_SLOT_W-1:0])) begin
         err_code[s*ERR_CODE_W+:ERR_CODE_W] = hdr_err_code;
-        err_soff[s*HW_SOFF_W+:HW_SOFF_W]   = zlib_q[s] ? hdr_err_soff : hdr_err_doff[HW_SOFF_W-1:0];
-        err_doff[s*HW_DOFF_W+:HW_DOFF_W]   = hdr_err_doff;
+        err_soff[s*HW_SOFF_W+:HW_SOFF_W] = job_zlib[s] ? hdr_err_soff : hdr_err_doff[HW_SOFF_W-1:0];
+        err_doff[s*HW_DOFF_W+:HW_DOFF_W] = hdr_err_doff;
       end else if (dec_err_valid && (dec_err_slot == s[HW_SLOT_W-1:0])) begin
         err_code[s*ERR_CODE_W+:ERR_CODE_W] = dec_err_code;
-        err_soff[s*HW_SOFF_W+:HW_SOFF_W]   = zlib_q[s] ? dec_err_soff : dec_err_doff[HW_SOFF_W-1:0];
-        err_doff[s*HW_DOFF_W+:HW_DOFF_W]   = dec_err_doff;
+        err_soff[s*HW_SOFF_W+:HW_SOFF_W] = job_zlib[s] ? dec_err_soff : dec_err_doff[HW_SOFF_W-1:0];
+        err_doff[s*HW_DOFF_W+:HW_DOFF_W] = dec_err_doff;
       end else begin
         err_hit[s] = 1'b0;
       end
