@@ -61,6 +61,12 @@ buses (``job_stream_addr``, ``job_stream_len``, ``job_zlib``, ``job_chunk_limit`
 ``job_bound_a``, ``job_bound_b``, ``job_bmi_addr``). A slot's fields are stable from its
 job start until the slot is freed, so units index them by the slot of the token at hand.
 
+The job table is built from two modules. ``hw_job_config`` holds these descriptor fields
+and drives the ``job_*`` buses. ``hw_job_slots`` takes slots, job starts and records in
+submission order and handles the errors, aborts and kills of each slot. The two exchange
+only register outputs (the allocation slot and ``job_zlib``), so each can be laid out as
+its own partition.
+
 Job start (js)
 ~~~~~~~~~~~~~~
 

@@ -37,8 +37,9 @@ Make targets
    * - ``make rate``
      - decoder and inflate throughput under the target conditions, one line per figure
    * - ``make formal``
-     - SymbiYosys proofs at small sizes: staging page ownership, the job table and ring,
-       the read streamer's landing buffer, the inflate history writes
+     - SymbiYosys proofs at small sizes: staging page ownership, the job table
+       (``hw_job_config`` and ``hw_job_slots`` together) and ring, the read streamer's
+       landing buffer, the inflate history writes
    * - ``make mutants``
      - the planted-fault table ``dv/mutants/mutants.tsv`` against its catching tests or
        equivalence proofs
