@@ -31,7 +31,8 @@ PARTITIONS ?= \
   flt_pack:hw_flt_pack:30 \
   job_rd_req:hw_job_rd_req:40 \
   job_rd_land:hw_job_rd_land:40 \
-  job_table:hw_job_table:11 \
+  job_config:hw_job_config:10 \
+  job_slots:hw_job_slots:25 \
   job_wr:hw_job_wr:30
 PNR_DIR ?= $(abspath $(CURDIR)/../build/pnr)
 partition_field = $(word $(2),$(subst :, ,$(filter $(1):%,$(PARTITIONS))))
