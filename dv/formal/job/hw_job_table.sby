@@ -14,7 +14,7 @@ prove: abc pdr
 cover: smtbmc bitwuzla
 
 [script]
-read_slang -U SYNTHESIS -I rtl/include rtl/job/hw_job_table.v hw_job_table_formal.sv --top hw_job_table_formal
+read_slang -U SYNTHESIS -I rtl/include rtl/job/hw_job_config.v rtl/job/hw_job_slots.v hw_job_table_formal.sv --top hw_job_table_formal
 prep -flatten -top hw_job_table_formal
 memory_map
 opt -fast

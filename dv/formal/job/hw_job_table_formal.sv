@@ -86,14 +86,42 @@ module hw_job_table_formal (
   logic                   table_slot_free;
   logic                   table_rec_event_valid;
   logic [  HW_RING_W-1:0] table_rec_event_index;
+  logic [   HW_SLOTS-1:0] job_zlib;
+  logic [  HW_SLOT_W-1:0] table_alloc_slot;
 
   // one reset cycle, then run
   always_ff @(posedge clk) reset_done_q <= 1'b1;
   assign rst_n = reset_done_q;
 
+  hw_job_config u_config (
+      .clk                (clk),
+      .fetch_alloc_valid  (fetch_alloc_valid),
+      .fetch_alloc_aborted(fetch_alloc_aborted),
+      .fetch_alloc_code   (fetch_alloc_code),
+      .fetch_alloc_desc   (fetch_alloc_desc),
+      .table_alloc_slot   (table_alloc_slot),
+      .job_stream_addr    (),
+      .job_stream_len     (),
+      .job_zlib           (job_zlib),
+      .job_chunk_limit    (),
+      .job_width          (),
+      .job_signed         (),
+      .job_count          (),
+      .job_mode           (),
+      .job_op_a           (),
+      .job_op_b           (),
+      .job_bound_a        (),
+      .job_bound_b        (),
+      .job_bmi_addr       (),
+      .job_out_addr       (),
+      .job_out_cap        (),
+      .job_bmo_addr       (),
+      .job_bmo_en         ()
+  );
+
   // Every error source reports on its own slot port with a shared code, because the codes and
   // offsets of a failing job only reach the record and never steer the slot sequence.
-  hw_job_table u_table (
+  hw_job_slots u_slots (
       .clk                      (clk),
       .rst_n                    (rst_n),
       .fetch_alloc_valid        (fetch_alloc_valid),
@@ -107,24 +135,10 @@ module hw_job_table_formal (
       .regs_abort_valid         (regs_abort_valid),
       .regs_abort_all           (regs_abort_all),
       .regs_abort_index         (regs_abort_index),
-      .job_stream_addr          (),
-      .job_stream_len           (),
-      .job_zlib                 (),
-      .job_chunk_limit          (),
-      .job_width                (),
-      .job_signed               (),
-      .job_count                (),
-      .job_mode                 (),
-      .job_op_a                 (),
-      .job_op_b                 (),
-      .job_bound_a              (),
-      .job_bound_b              (),
-      .job_bmi_addr             (),
-      .job_out_addr             (),
-      .job_out_cap              (),
-      .job_bmo_addr             (),
-      .job_bmo_en               (),
+      .table_alloc_slot         (table_alloc_slot),
+      .job_zlib                 (job_zlib),
       .job_kill                 (job_kill),
+      .job_kill_next            (),
       .js_valid                 (js_valid),
       .js_ready                 (js_ready),
       .js_slot                  (js_slot),
@@ -229,7 +243,7 @@ module hw_job_table_formal (
   always_comb begin
     for (int s = 0; s < HW_SLOTS; s++) begin
       abort_hit[s] = regs_abort_valid &&
-          (regs_abort_all || (u_table.ring_index_q[s] == regs_abort_index));
+          (regs_abort_all || (u_slots.ring_index_q[s] == regs_abort_index));
     end
   end
 
@@ -237,14 +251,14 @@ module hw_job_table_formal (
   always_comb begin
     slots_match = 1'b1;
     for (int s = 0; s < HW_SLOTS; s++) begin
-      slots_match &= ((u_table.state_q[s*2+:2] != SLOT_FREE) ==
+      slots_match &= ((u_slots.state_q[s*2+:2] != SLOT_FREE) ==
                       (HW_RING_W'(HW_SLOT_W'(s - done_count_q)) < jobs_open));
     end
   end
 
   // the oldest job without a record has retired and nothing holds its record back
   assign record_due = (records_open != '0) &&
-      (u_table.state_q[head_slot*2+:2] == SLOT_RETIRING) && !any_busy[head_slot] && rec_ready &&
+      (u_slots.state_q[head_slot*2+:2] == SLOT_RETIRING) && !any_busy[head_slot] && rec_ready &&
       js_ready && !rec_fire;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -274,7 +288,7 @@ module hw_job_table_formal (
           flight_abort_q[s] <= 1'b0;
           record_abort_q[s] <= 1'b0;
         end else begin
-          if (abort_hit[s] && u_table.started_q[s] && !u_table.doomed_q[s]) flight_abort_q[s] <= 1'b1;
+          if (abort_hit[s] && u_slots.started_q[s] && !u_slots.doomed_q[s]) flight_abort_q[s] <= 1'b1;
           if (abort_hit[s] && rec_valid && (rec_slot == HW_SLOT_W'(s))) record_abort_q[s] <= 1'b1;
         end
       end
@@ -340,16 +354,16 @@ module hw_job_table_formal (
       (rec_status[REC_ST_STATUS_LSB+:REC_ST_STATUS_W] == STATUS_ABORTED));
   a_kill_doomed :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (job_kill & ~u_table.doomed_q) == '0);
+      (job_kill & ~u_slots.doomed_q) == '0);
   a_rec_after_kill :
   assert property (@(posedge clk) disable iff (!rst_n) !rec_valid || !job_kill[rec_slot]);
   a_rec_after_teardown :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !rec_valid || !u_table.doomed_q[rec_slot] || !u_table.started_q[rec_slot] ||
-      u_table.torn_q[rec_slot]);
+      !rec_valid || !u_slots.doomed_q[rec_slot] || !u_slots.started_q[rec_slot] ||
+      u_slots.torn_q[rec_slot]);
   a_start_live :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !js_valid || (u_table.state_q[js_slot*2+:2] != SLOT_FREE));
+      !js_valid || (u_slots.state_q[js_slot*2+:2] != SLOT_FREE));
 
   // record issue bound once the writer, the job start port and the job's units are free
   a_record_progress :
@@ -360,13 +374,13 @@ module hw_job_table_formal (
   cover property (@(posedge clk) disable iff (!rst_n) rec_fire && queued_abort_q[rec_slot]);
   c_flight_abort :
   cover property (@(posedge clk) disable iff (!rst_n)
-      rec_fire && flight_abort_q[rec_slot] && u_table.torn_q[rec_slot]);
+      rec_fire && flight_abort_q[rec_slot] && u_slots.torn_q[rec_slot]);
   c_record_abort :
   cover property (@(posedge clk) disable iff (!rst_n) rec_fire && record_abort_q[rec_slot] &&
       (rec_status[REC_ST_STATUS_LSB+:REC_ST_STATUS_W] == STATUS_DONE));
   c_abort_all :
   cover property (@(posedge clk) disable iff (!rst_n)
-      regs_abort_valid && regs_abort_all && ($countones(u_table.abort_kill) >= 2));
+      regs_abort_valid && regs_abort_all && ($countones(u_slots.abort_kill) >= 2));
   c_full_table :
   cover property (@(posedge clk) disable iff (!rst_n) (jobs_open == HW_SLOTS) && rec_done_valid);
   c_ring_wrap :
