@@ -157,10 +157,12 @@ module hw_flt_compact (
       lo_valid_s1 <= 1'b0;
       lo_slot_s1  <= {HW_SLOT_W{1'b0}};
       lo_eoj_s1   <= 1'b0;
+      lo_count_s1 <= {HW_LANE_CNT_W{1'b0}};
     end else if (lo_load) begin
       lo_valid_s1 <= 1'b1;
       lo_slot_s1  <= sl_slot;
       lo_eoj_s1   <= sl_eoj;
+      lo_count_s1 <= selected;
     end else if (lo_fire) begin
       lo_valid_s1 <= 1'b0;
     end
@@ -168,11 +170,10 @@ module hw_flt_compact (
 
   always @(posedge clk) begin
     if (lo_load) begin
-      lo_data_s1  <= lo_data_l2;
-      lo_live_s1  <= lo_live_l2;
-      lo_gap_s1   <= lo_gap_l2;
-      lo_count_s1 <= selected;
-      lo_row_s1   <= sl_row;
+      lo_data_s1 <= lo_data_l2;
+      lo_live_s1 <= lo_live_l2;
+      lo_gap_s1  <= lo_gap_l2;
+      lo_row_s1  <= sl_row;
     end
   end
 
