@@ -214,21 +214,32 @@ module hw_chk_rd (
     rq_room_q <= rq_horizon - {1'b0, rq_next_q};
   end
 
+  // request address
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rq_abs_q <= {HW_ALIGN_ADDR_W{1'b0}};
+    end else if ((rq_state_q == RQ_JUMP) && rdir_go_q && !rq_flush && !rq_stop) begin
+      rq_abs_q <= rdir_abs_q;
+    end else if (rq_load) begin
+      rq_abs_q <= rq_abs_q + {{(HW_ALIGN_ADDR_W - HW_RD_BEATS_W) {1'b0}}, rq_beats_q};
+    end else if (rq_start && (rq_state_q == RQ_IDLE)) begin
+      rq_abs_q <= rq_base;
+    end
+  end
+
   // requester datapath
   always @(posedge clk) begin
     if (rq_start && (rq_state_q == RQ_IDLE)) begin
       rq_base_q  <= rq_base;
       rq_total_q <= rq_total;
-      rq_abs_q   <= rq_base;
     end
     if (rq_state_q == RQ_PREP) begin
       rq_beats_q <= rq_burst;
     end
     if (rq_load) begin
-      rq_abs_q <= rq_abs_q + {{(HW_ALIGN_ADDR_W - HW_RD_BEATS_W) {1'b0}}, rq_beats_q};
-      rq_req_abs_q <= rq_abs_q;
+      rq_req_abs_q   <= rq_abs_q;
       rq_req_beats_q <= rq_beats_q;
-      rq_req_tag_q <= rq_next_q;
+      rq_req_tag_q   <= rq_next_q;
     end
     if (rq_redirect) begin
       rdir_beat_q <= rq_redirect_beat;
@@ -237,9 +248,6 @@ module hw_chk_rd (
       rdir_next_q <= rdir_beat_q;
       rdir_abs_q  <= rq_base_q + {{(HW_ALIGN_ADDR_W - CHK_TAG_W) {1'b0}}, rdir_beat_q};
       rdir_left_q <= rq_total_q - rdir_beat_q;
-    end
-    if ((rq_state_q == RQ_JUMP) && rdir_go_q && !rq_flush && !rq_stop) begin
-      rq_abs_q <= rdir_abs_q;
     end
   end
 
