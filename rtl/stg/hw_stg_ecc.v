@@ -156,15 +156,14 @@ module hw_stg_ecc (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ecc_count_valid_r5 <= 1'b0;
+      ecc_count_slot_r5  <= {HW_SLOT_W{1'b0}};
+      ecc_count_r5       <= {COUNT_W{1'b0}};
     end else begin
       ecc_count_valid_r5 <= ecc_line_valid_r4 && (|ecc_fixed_used_r4);
-    end
-  end
-
-  always @(posedge clk) begin
-    if (ecc_line_valid_r4) begin
-      ecc_count_slot_r5 <= ecc_line_slot_r4;
-      ecc_count_r5      <= ecc_fixed_count_r4;
+      if (ecc_line_valid_r4) begin
+        ecc_count_slot_r5 <= ecc_line_slot_r4;
+        ecc_count_r5      <= ecc_fixed_count_r4;
+      end
     end
   end
 
