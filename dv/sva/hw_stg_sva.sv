@@ -63,10 +63,20 @@ module hw_stg_sva #(
   localparam int OUT_DEPTH = 4;
 
   logic [PAGES-1:0] page_owned;
+  logic [3:0] held_busy;
   int held[OQ_DEPTH];
   int held_total;
   int owned_total;
   int head_held;
+
+  // busy from the registers of the stages, which the busy flop must follow without delay
+  always_comb begin
+    for (int s = 0; s < 4; s++) begin
+      held_busy[s] = (u_oq.oq_slot_count_q[s] != '0) || ecc_slot_busy[s] ||
+          (u_out.out_pending_q[s] != '0) || (u_out.out_valid_q && (int'(u_out.out_slot_q) == s)) ||
+          u_out.out_fail_q[s];
+    end
+  end
 
   // page ownership, counted here independently of the design
   always_comb begin
@@ -172,6 +182,8 @@ module hw_stg_sva #(
   assert property (@(posedge clk) disable iff (!rst_n) sb_valid && sb_eoj |-> !stopped[sb_slot]);
   a_fixed_busy :
   assert property (@(posedge clk) disable iff (!rst_n) stg_ecc_fixed |-> stg_busy[stg_ecc_fixed_slot]);
+  a_busy_state :
+  assert property (@(posedge clk) disable iff (!rst_n) stg_busy == held_busy);
 
   // producers and order-queue pushes
   // a producer just taken is awarded again before its next line is seen

@@ -104,7 +104,7 @@ module hw_stg #(
   wire [HW_LINE_BYTES_W-1:0] oq_head_last_bytes;
   wire [       OQ_DEPTH-1:0] oq_entry_dead;
   wire [      HW_SOFF_W-1:0] oq_hdr_rdata;
-  wire [       HW_SLOTS-1:0] oq_slot_busy;
+  wire [       HW_SLOTS-1:0] oq_slot_busy_next;
 
   // pages
   wire                       wr_alloc_a;
@@ -166,10 +166,12 @@ module hw_stg #(
   wire                       ecc_line_fail_high_r4;
   wire                       ecc_hold;
   wire [       HW_SLOTS-1:0] ecc_slot_busy;
+  wire [       HW_SLOTS-1:0] ecc_slot_busy_next;
 
   // output
   wire [            OUT_W:0] out_count;
-  wire [       HW_SLOTS-1:0] out_slot_busy;
+  wire [       HW_SLOTS-1:0] out_slot_busy_next;
+  reg  [       HW_SLOTS-1:0] stg_busy_q;
   wire                       out_err_valid;
   wire [      HW_SLOT_W-1:0] out_err_slot;
   wire [      HW_SOFF_W-1:0] out_err_soff;
@@ -223,7 +225,7 @@ module hw_stg #(
       .rd_hdr_re          (rd_hdr_re),
       .rd_hdr_entry       (rd_hdr_entry),
       .oq_hdr_rdata       (oq_hdr_rdata),
-      .oq_slot_busy       (oq_slot_busy)
+      .oq_slot_busy_next  (oq_slot_busy_next)
   );
 
   hw_stg_page #(
@@ -378,6 +380,7 @@ module hw_stg #(
       .ecc_line_fail_high_r4(ecc_line_fail_high_r4),
       .ecc_hold             (ecc_hold),
       .ecc_slot_busy        (ecc_slot_busy),
+      .ecc_slot_busy_next   (ecc_slot_busy_next),
       .stg_ecc_fixed        (stg_ecc_fixed),
       .stg_ecc_fixed_slot   (stg_ecc_fixed_slot)
   );
@@ -414,10 +417,20 @@ module hw_stg #(
       .out_err_slot         (out_err_slot),
       .out_err_soff         (out_err_soff),
       .out_err_doff         (out_err_doff),
-      .out_slot_busy        (out_slot_busy)
+      .out_slot_busy_next   (out_slot_busy_next)
   );
 
-  assign stg_busy = oq_slot_busy | ecc_slot_busy | out_slot_busy;
+  // Busy is loaded from the next state of the stages, not from their registers, so that it
+  // rises with the clock edge that takes an entry in and the job table sees no gap.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stg_busy_q <= {HW_SLOTS{1'b0}};
+    end else begin
+      stg_busy_q <= oq_slot_busy_next | ecc_slot_busy_next | out_slot_busy_next;
+    end
+  end
+
+  assign stg_busy = stg_busy_q;
 
   assign stg_err_valid = out_err_valid;
   assign stg_err_slot = out_err_slot;

@@ -21,6 +21,7 @@ module hw_stg_ecc (
     ecc_line_fail_high_r4,
     ecc_hold,
     ecc_slot_busy,
+    ecc_slot_busy_next,
     stg_ecc_fixed,
     stg_ecc_fixed_slot
 );
@@ -58,6 +59,7 @@ module hw_stg_ecc (
   output wire ecc_line_fail_high_r4;
   output wire ecc_hold;
   output wire [HW_SLOTS-1:0] ecc_slot_busy;
+  output wire [HW_SLOTS-1:0] ecc_slot_busy_next;
   output wire stg_ecc_fixed;
   output wire [HW_SLOT_W-1:0] stg_ecc_fixed_slot;
 
@@ -77,10 +79,12 @@ module hw_stg_ecc (
   reg     [        COUNT_W-1:0] ecc_fixed_count_r4;
 
   // corrected word counts
+  wire                          ecc_count_valid_r4;
   reg                           ecc_count_valid_r5;
   reg     [      HW_SLOT_W-1:0] ecc_count_slot_r5;
   reg     [        COUNT_W-1:0] ecc_count_r5;
   reg     [      PENDING_W-1:0] ecc_pending_q      [0:HW_SLOTS-1];
+  reg     [      PENDING_W-1:0] ecc_pending_next   [0:HW_SLOTS-1];
   reg     [       HW_SLOTS-1:0] ecc_pending_any;
   reg     [       HW_SLOTS-1:0] ecc_pending_top;
   reg     [       HW_SLOTS-1:0] ecc_take;
@@ -153,13 +157,15 @@ module hw_stg_ecc (
     end
   end
 
+  assign ecc_count_valid_r4 = ecc_line_valid_r4 && (|ecc_fixed_used_r4);
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ecc_count_valid_r5 <= 1'b0;
       ecc_count_slot_r5  <= {HW_SLOT_W{1'b0}};
       ecc_count_r5       <= {COUNT_W{1'b0}};
     end else begin
-      ecc_count_valid_r5 <= ecc_line_valid_r4 && (|ecc_fixed_used_r4);
+      ecc_count_valid_r5 <= ecc_count_valid_r4;
       if (ecc_line_valid_r4) begin
         ecc_count_slot_r5 <= ecc_line_slot_r4;
         ecc_count_r5      <= ecc_fixed_count_r4;
@@ -174,6 +180,12 @@ module hw_stg_ecc (
       ecc_pending_top[s] = ecc_pending_q[s][PENDING_W-1];
     end
     ecc_take = ecc_pending_any & (~ecc_pending_any + 1'b1);
+    for (s = 0; s < HW_SLOTS; s = s + 1) begin
+      ecc_pending_next[s] = ecc_pending_q[s]
+          + ((ecc_count_valid_r5 && (ecc_count_slot_r5 == s[HW_SLOT_W-1:0])) ?
+             {{(PENDING_W - COUNT_W) {1'b0}}, ecc_count_r5} : {PENDING_W{1'b0}})
+          - {{(PENDING_W - 1) {1'b0}}, ecc_take[s]};
+    end
   end
 
   always @(posedge clk or negedge rst_n) begin
@@ -189,10 +201,7 @@ module hw_stg_ecc (
         if (ecc_take[s]) begin
           ecc_fixed_slot_q <= s[HW_SLOT_W-1:0];
         end
-        ecc_pending_q[s] <= ecc_pending_q[s]
-            + ((ecc_count_valid_r5 && (ecc_count_slot_r5 == s[HW_SLOT_W-1:0])) ?
-               {{(PENDING_W - COUNT_W) {1'b0}}, ecc_count_r5} : {PENDING_W{1'b0}})
-            - {{(PENDING_W - 1) {1'b0}}, ecc_take[s]};
+        ecc_pending_q[s] <= ecc_pending_next[s];
       end
     end
   end
@@ -206,6 +215,10 @@ module hw_stg_ecc (
       assign ecc_slot_busy[g] = ecc_pending_any[g] ||
           (ecc_count_valid_r5 && (ecc_count_slot_r5 == g)) ||
           (ecc_fixed_q && (ecc_fixed_slot_q == g));
+
+      // the pulse register loads the slot taken, so ecc_take stands for its next state
+      assign ecc_slot_busy_next[g] = (ecc_pending_next[g] != {PENDING_W{1'b0}}) ||
+          (ecc_count_valid_r4 && (ecc_line_slot_r4 == g)) || ecc_take[g];
     end
   endgenerate
 

@@ -38,7 +38,7 @@ module hw_stg_oq #(
     rd_hdr_re,
     rd_hdr_entry,
     oq_hdr_rdata,
-    oq_slot_busy
+    oq_slot_busy_next
 );
 
   // shared definitions, most of them unused here
@@ -85,21 +85,22 @@ module hw_stg_oq #(
   input wire rd_hdr_re;
   input wire [OQ_W-1:0] rd_hdr_entry;
   output wire [HW_SOFF_W-1:0] oq_hdr_rdata;
-  output wire [HW_SLOTS-1:0] oq_slot_busy;
+  output wire [HW_SLOTS-1:0] oq_slot_busy_next;
 
   reg     [           OQ_W-1:0] oq_head_q;
   reg     [           OQ_W-1:0] oq_tail_q;
   reg     [             OQ_W:0] oq_count_q;
-  reg     [             OQ_W:0] oq_slot_count_q[0:HW_SLOTS-1];
+  reg     [             OQ_W:0] oq_slot_count_q   [0:HW_SLOTS-1];
+  reg     [             OQ_W:0] oq_slot_count_next[0:HW_SLOTS-1];
 
-  reg     [      HW_SLOT_W-1:0] oq_slot_q      [0:OQ_DEPTH-1];
+  reg     [      HW_SLOT_W-1:0] oq_slot_q         [0:OQ_DEPTH-1];
   reg     [       OQ_DEPTH-1:0] oq_eoj_q;
   reg     [       OQ_DEPTH-1:0] oq_dead_q;
   reg     [       OQ_DEPTH-1:0] oq_done_q;
-  reg     [     LINE_CNT_W-1:0] oq_written_q   [0:OQ_DEPTH-1];
-  reg     [    ALLOC_CNT_W-1:0] oq_alloc_q     [0:OQ_DEPTH-1];
-  reg     [         PAGE_W-1:0] oq_first_page_q[0:OQ_DEPTH-1];
-  reg     [HW_LINE_BYTES_W-1:0] oq_last_bytes_q[0:OQ_DEPTH-1];
+  reg     [     LINE_CNT_W-1:0] oq_written_q      [0:OQ_DEPTH-1];
+  reg     [    ALLOC_CNT_W-1:0] oq_alloc_q        [0:OQ_DEPTH-1];
+  reg     [         PAGE_W-1:0] oq_first_page_q   [0:OQ_DEPTH-1];
+  reg     [HW_LINE_BYTES_W-1:0] oq_last_bytes_q   [0:OQ_DEPTH-1];
 
   wire                          oq_push;
   wire                          oq_keep;
@@ -134,9 +135,18 @@ module hw_stg_oq #(
       assign oq_entry_dead[g] = oq_dead_q[g] || job_kill[oq_slot_q[g]];
     end
     for (g = 0; g < HW_SLOTS; g = g + 1) begin : g_busy
-      assign oq_slot_busy[g] = (oq_slot_count_q[g] != {(OQ_W + 1) {1'b0}});
+      assign oq_slot_busy_next[g] = (oq_slot_count_next[g] != {(OQ_W + 1) {1'b0}});
     end
   endgenerate
+
+  // entries held per slot
+  always @(*) begin
+    for (s = 0; s < HW_SLOTS; s = s + 1) begin
+      oq_slot_count_next[s] = oq_slot_count_q[s]
+          + {{OQ_W{1'b0}}, (oq_keep && (oq_slot == s[HW_SLOT_W-1:0]))}
+          - {{OQ_W{1'b0}}, (rd_pop && (oq_head_slot == s[HW_SLOT_W-1:0]))};
+    end
+  end
 
   // pointers and counts
   always @(posedge clk or negedge rst_n) begin
@@ -156,9 +166,7 @@ module hw_stg_oq #(
       end
       oq_count_q <= oq_count_q + {{OQ_W{1'b0}}, oq_keep} - {{OQ_W{1'b0}}, rd_pop};
       for (s = 0; s < HW_SLOTS; s = s + 1) begin
-        oq_slot_count_q[s] <= oq_slot_count_q[s]
-            + {{OQ_W{1'b0}}, (oq_keep && (oq_slot == s[HW_SLOT_W-1:0]))}
-            - {{OQ_W{1'b0}}, (rd_pop && (oq_head_slot == s[HW_SLOT_W-1:0]))};
+        oq_slot_count_q[s] <= oq_slot_count_next[s];
       end
     end
   end

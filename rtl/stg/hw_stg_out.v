@@ -30,7 +30,7 @@ module hw_stg_out #(
     out_err_slot,
     out_err_soff,
     out_err_doff,
-    out_slot_busy
+    out_slot_busy_next
 );
 
   // shared definitions, most of them unused here
@@ -71,7 +71,7 @@ module hw_stg_out #(
   output reg [HW_SLOT_W-1:0] out_err_slot;
   output reg [HW_SOFF_W-1:0] out_err_soff;
   output reg [HW_DOFF_W-1:0] out_err_doff;
-  output wire [HW_SLOTS-1:0] out_slot_busy;
+  output wire [HW_SLOTS-1:0] out_slot_busy_next;
 
   reg                           out_valid_q;
   reg     [      HW_DATA_W-1:0] out_data_q;
@@ -83,6 +83,10 @@ module hw_stg_out #(
   reg                           out_half_q;
   reg     [            OUT_W:0] out_pending_q      [0:HW_SLOTS-1];
   reg     [       HW_SLOTS-1:0] out_fail_q;
+  wire                          out_valid_next;
+  wire    [      HW_SLOT_W-1:0] out_slot_next;
+  reg     [            OUT_W:0] out_pending_next   [0:HW_SLOTS-1];
+  reg     [       HW_SLOTS-1:0] out_fail_next;
 
   // free-running push is safe: the reader issues only against free fifo space
   /* verilator lint_off UNUSEDSIGNAL */
@@ -157,16 +161,15 @@ module hw_stg_out #(
   assign out_fifo_pop = out_line_drop || (out_load && (out_half_q || !out_line_split));
   assign out_second_bytes = out_line_bytes[6:0] - HALF_BYTES[6:0];
 
+  assign out_valid_next = out_load || (out_valid_q && !sb_ready);
+  assign out_slot_next = out_load ? out_line_slot : out_slot_q;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       out_valid_q <= 1'b0;
       out_half_q  <= 1'b0;
     end else begin
-      if (out_load) begin
-        out_valid_q <= 1'b1;
-      end else if (sb_ready) begin
-        out_valid_q <= 1'b0;
-      end
+      out_valid_q <= out_valid_next;
       if (out_fifo_pop) begin
         out_half_q <= 1'b0;
       end else if (out_load) begin
@@ -193,21 +196,20 @@ module hw_stg_out #(
   end
 
   // uncorrectable word report, held until the kill
+  always @(*) begin
+    for (s = 0; s < HW_SLOTS; s = s + 1) begin
+      out_fail_next[s] = !job_kill[s] &&
+          (out_fail_q[s] || (out_line_bad && (out_line_slot == s[HW_SLOT_W-1:0])));
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       out_err_valid <= 1'b0;
-      for (s = 0; s < HW_SLOTS; s = s + 1) begin
-        out_fail_q[s] <= 1'b0;
-      end
+      out_fail_q    <= {HW_SLOTS{1'b0}};
     end else begin
       out_err_valid <= out_line_bad;
-      for (s = 0; s < HW_SLOTS; s = s + 1) begin
-        if (job_kill[s]) begin
-          out_fail_q[s] <= 1'b0;
-        end else if (out_line_bad && (out_line_slot == s[HW_SLOT_W-1:0])) begin
-          out_fail_q[s] <= 1'b1;
-        end
-      end
+      out_fail_q    <= out_fail_next;
     end
   end
 
@@ -220,6 +222,14 @@ module hw_stg_out #(
   end
 
   // lines between issue and the output register, per slot
+  always @(*) begin
+    for (s = 0; s < HW_SLOTS; s = s + 1) begin
+      out_pending_next[s] = out_pending_q[s]
+          + {{OUT_W{1'b0}}, (rd_issue_r0 && (rd_issue_slot_r0 == s[HW_SLOT_W-1:0]))}
+          - {{OUT_W{1'b0}}, (out_fifo_pop && (out_line_slot == s[HW_SLOT_W-1:0]))};
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (s = 0; s < HW_SLOTS; s = s + 1) begin
@@ -227,17 +237,15 @@ module hw_stg_out #(
       end
     end else begin
       for (s = 0; s < HW_SLOTS; s = s + 1) begin
-        out_pending_q[s] <= out_pending_q[s]
-            + {{OUT_W{1'b0}}, (rd_issue_r0 && (rd_issue_slot_r0 == s[HW_SLOT_W-1:0]))}
-            - {{OUT_W{1'b0}}, (out_fifo_pop && (out_line_slot == s[HW_SLOT_W-1:0]))};
+        out_pending_q[s] <= out_pending_next[s];
       end
     end
   end
 
   generate
     for (g = 0; g < HW_SLOTS; g = g + 1) begin : g_busy
-      assign out_slot_busy[g] = (out_pending_q[g] != {(OUT_W + 1) {1'b0}}) ||
-          (out_valid_q && (out_slot_q == g)) || out_fail_q[g];
+      assign out_slot_busy_next[g] = (out_pending_next[g] != {(OUT_W + 1) {1'b0}}) ||
+          (out_valid_next && (out_slot_next == g)) || out_fail_next[g];
     end
   endgenerate
 
