@@ -22,8 +22,8 @@ KNOWN_NETLIST = $(KNOWN_DIR)/netlist.v
 KNOWN_MACROS = $(addprefix $(KNOWN_DIR)/macros/,$(notdir $(MACRO_MODELS)))
 
 # one unit from its own netlist (make -C syn unit TOP=<unit>) inside the RTL of the rest of hw_orc,
-# from an all-x start; UNIT_DUMP=1 also dumps the unit's nets for x_cone.py, and UNIT_KNOWN starts
-# the unit's flops whose module/instance matches it at 0 or 1 from UNIT_SEED
+# from an all-x start; UNIT_DUMP=1 also dumps the unit's nets, and UNIT_KNOWN starts the unit's
+# flops whose module/instance matches it at 0 or 1 from UNIT_SEED
 UNIT ?= hw_flt
 UNIT_NETLIST ?= $(ROOT_DIR)/build/synth/$(UNIT)/results/asap7/$(UNIT)/base/1_2_yosys.v
 UNIT_DUMP ?= 0
