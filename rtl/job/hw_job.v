@@ -415,6 +415,7 @@ module hw_job #(
 
   hw_job_config u_config (
       .clk(clk),
+      .rst_n(rst_n),
       .fetch_alloc_valid(fetch_alloc_valid),
       .fetch_alloc_aborted(fetch_alloc_aborted),
       .fetch_alloc_code(fetch_alloc_code),

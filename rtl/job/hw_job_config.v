@@ -1,5 +1,6 @@
 module hw_job_config (
     clk,
+    rst_n,
     fetch_alloc_valid,
     fetch_alloc_aborted,
     fetch_alloc_code,
@@ -34,6 +35,7 @@ module hw_job_config (
   localparam DESC_W = DESC_WORDS * 32;
 
   input wire clk;
+  input wire rst_n;
   input wire fetch_alloc_valid;
   input wire fetch_alloc_aborted;
   input wire [ERR_CODE_W-1:0] fetch_alloc_code;
@@ -112,6 +114,31 @@ module hw_job_config (
   assign alloc_mode = alloc_control[DESC_CTL_MODE_LSB+:DESC_CTL_MODE_W];
   assign alloc_doomed = (fetch_alloc_code != ERR_NONE) || fetch_alloc_aborted;
 
+  // mode and format fields, reset because the packer and filter decode every slot
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      zlib_q   <= {HW_SLOTS{1'b0}};
+      width_q  <= {(HW_SLOTS * 2) {1'b0}};
+      signed_q <= {HW_SLOTS{1'b0}};
+      mode_q   <= {(HW_SLOTS * 3) {1'b0}};
+      op_a_q   <= {(HW_SLOTS * 3) {1'b0}};
+      op_b_q   <= {(HW_SLOTS * 3) {1'b0}};
+      bmo_en_q <= {HW_SLOTS{1'b0}};
+    end else if (fetch_alloc_valid) begin
+      zlib_q[table_alloc_slot] <=
+          (alloc_control[DESC_CTL_CODEC_LSB+:DESC_CTL_CODEC_W] == CODEC_ZLIB);
+      width_q[table_alloc_slot*2+:2] <= alloc_control[DESC_CTL_WIDTH_LSB+:DESC_CTL_WIDTH_W];
+      signed_q[table_alloc_slot] <= alloc_control[DESC_CTL_SIGNED_BIT];
+      mode_q[table_alloc_slot*3+:3] <= alloc_mode;
+      op_a_q[table_alloc_slot*3+:3] <= alloc_control[DESC_CTL_OP_A_LSB+:DESC_CTL_OP_W];
+      op_b_q[table_alloc_slot*3+:3] <= alloc_control[DESC_CTL_OP_B_LSB+:DESC_CTL_OP_W];
+      bmo_en_q[table_alloc_slot] <=
+          !alloc_doomed && ((alloc_mode == MODE_PRED_BITMAP) ||
+                            ((alloc_mode == MODE_PRED) && alloc_control[DESC_CTL_BMO_EN_BIT]));
+    end
+  end
+
+  // addresses, lengths and bounds
   always @(posedge clk) begin
     if (fetch_alloc_valid) begin
       stream_addr_q[table_alloc_slot*HW_ADDR_W+:HW_ADDR_W] <= {
@@ -120,16 +147,9 @@ module hw_job_config (
       };
       stream_len_q[table_alloc_slot*HW_SOFF_W+:HW_SOFF_W] <=
           fetch_alloc_desc[DESC_W_STREAM_LEN*32+:32];
-      zlib_q[table_alloc_slot] <=
-          (alloc_control[DESC_CTL_CODEC_LSB+:DESC_CTL_CODEC_W] == CODEC_ZLIB);
       chunk_limit_q[table_alloc_slot*HW_CHUNK_LEN_W+:HW_CHUNK_LEN_W] <=
           fetch_alloc_desc[DESC_W_CHUNK_LIMIT*32+:HW_CHUNK_LEN_W];
-      width_q[table_alloc_slot*2+:2] <= alloc_control[DESC_CTL_WIDTH_LSB+:DESC_CTL_WIDTH_W];
-      signed_q[table_alloc_slot] <= alloc_control[DESC_CTL_SIGNED_BIT];
       count_q[table_alloc_slot*HW_COUNT_W+:HW_COUNT_W] <= fetch_alloc_desc[DESC_W_COUNT*32+:32];
-      mode_q[table_alloc_slot*3+:3] <= alloc_mode;
-      op_a_q[table_alloc_slot*3+:3] <= alloc_control[DESC_CTL_OP_A_LSB+:DESC_CTL_OP_W];
-      op_b_q[table_alloc_slot*3+:3] <= alloc_control[DESC_CTL_OP_B_LSB+:DESC_CTL_OP_W];
       bound_a_q[table_alloc_slot*HW_VALUE_W+:HW_VALUE_W] <= {
         fetch_alloc_desc[DESC_W_BOUND_A_HI*32+:32], fetch_alloc_desc[DESC_W_BOUND_A_LO*32+:32]
       };
@@ -146,9 +166,6 @@ module hw_job_config (
       bmo_addr_q[table_alloc_slot*HW_ALIGN_ADDR_W+:HW_ALIGN_ADDR_W] <= {
         alloc_addr_hi[DESC_HI_BMO_LSB+:8], fetch_alloc_desc[DESC_W_BMO_LO*32+6+:26]
       };
-      bmo_en_q[table_alloc_slot] <=
-          !alloc_doomed && ((alloc_mode == MODE_PRED_BITMAP) ||
-                            ((alloc_mode == MODE_PRED) && alloc_control[DESC_CTL_BMO_EN_BIT]));
     end
   end
 
