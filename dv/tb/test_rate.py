@@ -1,3 +1,5 @@
+import bisect
+import itertools
 import random
 
 import cocotb
@@ -62,8 +64,8 @@ async def measure(dut, name, stream, count, width, **fields):
     return output, bursts
 
 
-def report(kind, width, value, unit, target, note=""):
-    line = f"RATE {kind} w{width} {value:.3f} {unit} (target {target:.{3 if note else 2}f}{note})"
+def report(kind, width, value, unit, target, note="", tail=""):
+    line = f"RATE {kind} w{width} {value:.3f} {unit} (target {target:.{3 if note else 2}f}{note}){tail}"
     print(line, flush=True)
 
 
@@ -144,23 +146,21 @@ async def repeat_case(dut, width):
     total = len(encoder.values)
     _, bursts = await measure(dut, f"rate_repeat_w{width}", bytes(encoder.data), total, width)
 
-    # a burst goes out only once its data is complete, so the window runs from the first beat of
-    # the first burst to the first beat of the last full one and holds the runs completed between
+    # a burst goes out once the run that completes its data is decoded, and that run can end past
+    # the burst, so the window counts the runs after the one completing the first burst up to the
+    # one completing the last full burst rather than the runs ending inside those bursts
     per_beat = 64 // (width // 8)
     first_values = per_beat * bursts[0][1].beats
     last_values = per_beat * sum(burst.beats for _, burst in bursts[:-1])
-    done = 0
-    runs = 0
-    for count in counts:
-        done += count
-        runs += first_values < done <= last_values
+    ends = list(itertools.accumulate(counts))
+    runs = bisect.bisect_left(ends, last_values) - bisect.bisect_left(ends, first_values)
     cycles = bursts[-2][0] - bursts[0][0]
 
     # the output port carries 64 bytes per cycle, so a run of c values needs max(1, c w / 512) cycles
     bound = len(counts) / sum(max(1.0, count * width / 512) for count in counts)
     rate = runs / cycles
     note = f", missed, write port bound {bound:.3f}" if rate < REPEAT_TARGET else ""
-    report("repeat", width, rate, "runs/cycle", REPEAT_TARGET, note)
+    report("repeat", width, rate, "runs/cycle", REPEAT_TARGET, note, f", {runs} runs in {cycles} cycles")
 
 
 @cocotb.test(timeout_time=20, timeout_unit="ms")
