@@ -4,7 +4,7 @@ import random
 
 import cocotb
 from cocotb.triggers import ClockCycles, RisingEdge
-from orcmodel import chunks, rlev2
+from orcmodel import Mode, Op, chunks, rlev2
 
 import orc_env as orc
 from orc_env import CODEC_ZLIB, WID_OUTPUT
@@ -137,14 +137,37 @@ async def test_rate_delta_w64(dut):
     await beats_case(dut, "delta", 64)
 
 
-async def repeat_case(dut, width):
+def half_bound(values, counts):
+    # the lowest value whose run would take the rows below it past half of them
+    total = sum(counts)
+    below = 0
+    for value, count in sorted(zip(values, counts)):
+        if 2 * (below + count) > total:
+            return value
+        below += count
+    raise AssertionError("no bound selects at most half of the rows")
+
+
+async def repeat_case(dut, width, half=False):
     rng = random.Random(f"repeat{width}")
     encoder = rlev2.Encoder(False)
     counts = [rng.randint(3, 10) for _ in range(REPEAT_RUNS)]
-    for count in counts:
-        encoder.short_repeat(rng.getrandbits(width), count)
+    values = [rng.getrandbits(width) for _ in counts]
+    for value, count in zip(values, counts):
+        encoder.short_repeat(value, count)
     total = len(encoder.values)
-    _, bursts = await measure(dut, f"rate_repeat_w{width}", bytes(encoder.data), total, width)
+    kind = "repeat"
+    fields = {}
+    kept = counts
+    if half:
+        kind = "repeat-half"
+        limit = half_bound(values, counts)
+        fields = dict(mode=Mode.PRED, op_a=Op.LT, bound_a=limit, op_b=Op.LE, bound_b=(1 << 64) - 1)
+        kept = [count if value < limit else 0 for value, count in zip(values, counts)]
+    output, bursts = await measure(dut, f"rate_{kind}_w{width}", bytes(encoder.data), total, width, **fields)
+    if output is None:
+        print(f"RATE {kind} w{width} not run (the filter is not in this build)", flush=True)
+        return
 
     # a burst goes out once the run that completes its data is decoded, and that run can end past
     # the burst, so the window counts the runs after the one completing the first burst up to the
@@ -152,15 +175,20 @@ async def repeat_case(dut, width):
     per_beat = 64 // (width // 8)
     first_values = per_beat * bursts[0][1].beats
     last_values = per_beat * sum(burst.beats for _, burst in bursts[:-1])
-    ends = list(itertools.accumulate(counts))
+    ends = list(itertools.accumulate(kept))
     runs = bisect.bisect_left(ends, last_values) - bisect.bisect_left(ends, first_values)
     cycles = bursts[-2][0] - bursts[0][0]
 
     # the output port carries 64 bytes per cycle, so a run of c values needs max(1, c w / 512) cycles
     bound = len(counts) / sum(max(1.0, count * width / 512) for count in counts)
     rate = runs / cycles
-    note = f", missed, write port bound {bound:.3f}" if rate < REPEAT_TARGET else ""
-    report("repeat", width, rate, "runs/cycle", REPEAT_TARGET, note, f", {runs} runs in {cycles} cycles")
+    note = ""
+    if rate < REPEAT_TARGET:
+        note = ", missed" if half else f", missed, write port bound {bound:.3f}"
+    tail = f", {runs} runs in {cycles} cycles"
+    if half:
+        tail += f", {sum(kept)} of {total} rows selected"
+    report(kind, width, rate, "runs/cycle", REPEAT_TARGET, note, tail)
 
 
 @cocotb.test(timeout_time=20, timeout_unit="ms")
@@ -181,6 +209,11 @@ async def test_rate_repeat_w32(dut):
 @cocotb.test(timeout_time=20, timeout_unit="ms")
 async def test_rate_repeat_w64(dut):
     await repeat_case(dut, 64)
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def test_rate_repeat_half_w64(dut):
+    await repeat_case(dut, 64, half=True)
 
 
 @cocotb.test(timeout_time=20, timeout_unit="ms")
