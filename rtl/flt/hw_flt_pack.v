@@ -237,7 +237,9 @@ module hw_flt_pack (
 
   assign acc_after = (push_full && bt_ready) ? acc_fill_q - HW_BEAT_BYTES[FILL_W-1:0] : acc_fill_q;
   assign acc_accept = rt_live_data && (acc_after < HW_BEAT_BYTES);
-  assign rt_consume = rt_kill || acc_accept || (push_eoj && bt_ready);
+  // a token with no selected value adds nothing, so it passes while the accumulator is full
+  assign rt_consume = rt_kill || (push_eoj && bt_ready) ||
+      (rt_live_data && ((acc_after < HW_BEAT_BYTES) || (rt_bytes_s1 == {TOKEN_BYTES_W{1'b0}})));
 
   assign acc_shifted = (push_full && bt_ready) ? (acc_data_q >> HW_DATA_W) : acc_data_q;
 
