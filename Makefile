@@ -21,34 +21,42 @@ lint: lint-verilator lint-slang lint-format
 # than any one module uses
 VERILATOR_LINT = verilator --lint-only -Wall -Wno-UNUSEDPARAM
 
-lint-verilator:
-	@for b in $(BUILDS); do \
-	  $(PARAMS); echo "verilator lint $$b"; \
-	  $(VERILATOR_LINT) -F rtl/hw_orc.f --top-module hw_orc $$params || exit 1; \
-	done
+# one target per build and per unit, so that make -j runs them side by side
+LINT_VERILATOR = $(addprefix lint-verilator-,$(BUILDS))
+LINT_SLANG = $(addprefix lint-slang-,$(BUILDS))
+ELAB_BUILDS = $(addprefix elab-,$(BUILDS))
+ELAB_UNITS = $(addprefix boundary-,$(UNITS))
+.PHONY: $(LINT_VERILATOR) $(LINT_SLANG) $(ELAB_BUILDS) $(ELAB_UNITS)
 
-lint-slang:
-	@for b in $(BUILDS); do \
-	  $(PARAMS); echo "slang $$b"; \
-	  slang -q -F rtl/hw_orc.f --top hw_orc $$params || exit 1; \
-	done
+lint-verilator: $(LINT_VERILATOR)
+
+$(LINT_VERILATOR): lint-verilator-%:
+	@b=$*; $(PARAMS); echo "verilator lint $$b"; \
+	  $(VERILATOR_LINT) -F rtl/hw_orc.f --top-module hw_orc $$params
+
+lint-slang: $(LINT_SLANG)
+
+$(LINT_SLANG): lint-slang-%:
+	@b=$*; $(PARAMS); echo "slang $$b"; \
+	  slang -q -F rtl/hw_orc.f --top hw_orc $$params
 
 lint-format:
 	@status=0; for f in $(RTL_FILES); do \
 	  verible-verilog-format --verify $$f >/dev/null 2>&1 || { echo "not formatted: $$f"; status=1; }; \
 	done; exit $$status
 
-elab:
+elab: $(ELAB_BUILDS) $(ELAB_UNITS)
+
+$(ELAB_BUILDS): elab-%:
 	@mkdir -p $(BUILD_DIR)/elab
-	@for b in $(BUILDS); do \
-	  $(PARAMS); echo "yosys elab $$b"; \
-	  yosys -q -l $(BUILD_DIR)/elab/$$b.log -p "read_slang -F rtl/hw_orc.f $(wildcard rtl/lib/macros/*.v) --top hw_orc $$params; script scripts/elab.ys" >/dev/null || exit 1; \
-	done
-	@for u in $(UNITS); do \
-	  echo "yosys boundary $$u"; \
-	  yosys -q -l $(BUILD_DIR)/elab/boundary_$$u.log -p "read_slang -F rtl/hw_orc.f $(wildcard rtl/lib/macros/*.v) --top $$u; script scripts/boundary.ys" >/dev/null || \
-	    { echo "$$u: an input reaches an output through logic, see $(BUILD_DIR)/elab/boundary_$$u.log"; exit 1; }; \
-	done
+	@b=$*; $(PARAMS); echo "yosys elab $$b"; \
+	  yosys -q -l $(BUILD_DIR)/elab/$$b.log -p "read_slang -F rtl/hw_orc.f $(wildcard rtl/lib/macros/*.v) --top hw_orc $$params; script scripts/elab.ys" >/dev/null
+
+$(ELAB_UNITS): boundary-%:
+	@mkdir -p $(BUILD_DIR)/elab
+	@echo "yosys boundary $*"
+	@yosys -q -l $(BUILD_DIR)/elab/boundary_$*.log -p "read_slang -F rtl/hw_orc.f $(wildcard rtl/lib/macros/*.v) --top $*; script scripts/boundary.ys" >/dev/null || \
+	  { echo "$*: an input reaches an output through logic, see $(BUILD_DIR)/elab/boundary_$*.log"; exit 1; }
 
 test: test-model test-unit test-top
 
