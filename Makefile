@@ -63,23 +63,33 @@ test: test-model test-unit test-top
 test-model:
 	cd dv/model && $(PYTHON) -m pytest -q tests
 
-test-unit:
-	$(MAKE) -C dv/unit/stg test BUILD_DIR=$(BUILD_DIR)/unit_stg
-	$(MAKE) -C dv/unit/hdr test BUILD_DIR=$(BUILD_DIR)/unit_hdr
-	$(MAKE) -C dv/unit/inf test BUILD_DIR=$(BUILD_DIR)/unit_inf
+UNIT_TESTS = stg hdr inf
+.PHONY: $(addprefix test-unit-,$(UNIT_TESTS)) $(addprefix coverage-unit-,$(UNIT_TESTS)) coverage-top
+
+test-unit: $(addprefix test-unit-,$(UNIT_TESTS))
+
+$(addprefix test-unit-,$(UNIT_TESTS)): test-unit-%:
+	$(MAKE) -C dv/unit/$* test BUILD_DIR=$(BUILD_DIR)/unit_$*
 
 test-top:
 	$(MAKE) -C dv/tb test BUILD_DIR=$(BUILD_DIR)/tb
 
 # merges the coverage that the unit and top-level runs of make test wrote, running any run without data
-coverage:
-	$(MAKE) -C dv/tb coverage-data BUILD_DIR=$(BUILD_DIR)/tb
-	$(MAKE) -C dv/unit/stg coverage-data BUILD_DIR=$(BUILD_DIR)/unit_stg
-	$(MAKE) -C dv/unit/hdr coverage-data BUILD_DIR=$(BUILD_DIR)/unit_hdr
-	$(MAKE) -C dv/unit/inf coverage-data BUILD_DIR=$(BUILD_DIR)/unit_inf
+coverage: coverage-top $(addprefix coverage-unit-,$(UNIT_TESTS))
 	$(PYTHON) dv/coverage/report.py --out $(BUILD_DIR)/coverage $(BUILD_DIR)/tb/coverage_files.txt \
-	  $(BUILD_DIR)/unit_stg/coverage_files.txt $(BUILD_DIR)/unit_hdr/coverage_files.txt \
-	  $(BUILD_DIR)/unit_inf/coverage_files.txt
+	  $(addsuffix /coverage_files.txt,$(addprefix $(BUILD_DIR)/unit_,$(UNIT_TESTS)))
+
+coverage-top:
+	$(MAKE) -C dv/tb coverage-data BUILD_DIR=$(BUILD_DIR)/tb
+
+$(addprefix coverage-unit-,$(UNIT_TESTS)): coverage-unit-%:
+	$(MAKE) -C dv/unit/$* coverage-data BUILD_DIR=$(BUILD_DIR)/unit_$*
+
+# in one make -j with test, each collection waits for the runs that write its data
+ifneq ($(filter test,$(MAKECMDGOALS)),)
+coverage-top: | test-top
+$(addprefix coverage-unit-,$(UNIT_TESTS)): coverage-unit-%: | test-unit-%
+endif
 
 rate:
 	$(MAKE) -C dv/tb rate BUILD_DIR=$(BUILD_DIR)/tb_rate

@@ -5,6 +5,8 @@ SVA_DIR ?= $(TB_DIR)/../sva
 MODEL_DIR ?= $(TB_DIR)/../model
 PYTHON ?= python3
 JOBS ?= $(shell nproc)
+# under a make -j that already runs, the builds and runs take their slots from its jobserver
+PARALLEL = $(if $(findstring --jobserver-auth,$(MAKEFLAGS)),,-j$(JOBS))
 override BUILD_DIR := $(abspath $(BUILD_DIR))
 override RTL_DIR := $(abspath $(RTL_DIR))
 override SVA_DIR := $(abspath $(SVA_DIR))
@@ -97,21 +99,21 @@ rate mutant-build mutant-run: export RTL_COVERAGE = 0
 
 test: build
 	@rm -rf $(BUILD_DIR)/results && mkdir -p $(BUILD_DIR)/results
-	@$(MAKE) --no-print-directory -k -j$(JOBS) $(addprefix run-main+,$(MAIN_TESTS)) \
+	@$(MAKE) --no-print-directory -k $(PARALLEL) $(addprefix run-main+,$(MAIN_TESTS)) \
 	  $(addprefix run-noflt+,$(NOFLT_TESTS)) $(addprefix run-noinf+,$(NOINF_TESTS)) \
 	  $(addprefix run-none+,$(NONE_TESTS)) || true
 	@$(PYTHON) $(TB_DIR)/summary.py $(BUILD_DIR)/results $(addprefix main.,$(MAIN_TESTS)) \
 	  $(addprefix noflt.,$(NOFLT_TESTS)) $(addprefix noinf.,$(NOINF_TESTS)) $(addprefix none.,$(NONE_TESTS))
 
 rate:
-	@$(MAKE) --no-print-directory -j$(JOBS) build-main
+	@$(MAKE) --no-print-directory $(PARALLEL) build-main
 	@rm -rf $(BUILD_DIR)/results && mkdir -p $(BUILD_DIR)/results
-	@$(MAKE) --no-print-directory -k -j$(JOBS) $(addprefix run-main+,$(RATE_TESTS)) || true
+	@$(MAKE) --no-print-directory -k $(PARALLEL) $(addprefix run-main+,$(RATE_TESTS)) || true
 	@cat $(addprefix $(BUILD_DIR)/results/main.,$(addsuffix .log,$(RATE_TESTS))) | grep -h '^RATE' || true
 	@$(PYTHON) $(TB_DIR)/summary.py $(BUILD_DIR)/results $(addprefix main.,$(RATE_TESTS))
 
 build:
-	@$(MAKE) --no-print-directory -j$(JOBS) build-main build-noflt build-noinf build-none
+	@$(MAKE) --no-print-directory $(PARALLEL) build-main build-noflt build-noinf build-none
 
 build-main:
 	@$(SUB) VARIANT=main sim-build
@@ -144,7 +146,7 @@ run-%:
 # planted-fault runs: MUTANT_TEST names a test as module.test or test
 # planted faults outside hw_inf run on the build without inflate, which builds faster
 mutant-build:
-	@$(MAKE) --no-print-directory -j$(JOBS) build-noinf
+	@$(MAKE) --no-print-directory $(PARALLEL) build-noinf
 
 mutant-run:
 	@name="$(MUTANT_TEST)"; \
@@ -162,8 +164,8 @@ coverage-data:
 	@if [ -n "$(strip $(coverage_missing))" ]; then \
 	  echo "coverage: running $(words $(coverage_missing)) tests without data"; \
 	  mkdir -p $(BUILD_DIR)/results; \
-	  $(MAKE) --no-print-directory -j$(JOBS) $(addprefix build-,$(sort $(foreach r,$(coverage_missing),$(firstword $(subst ., ,$(r)))))) && \
-	  $(MAKE) --no-print-directory -k -j$(JOBS) $(foreach r,$(coverage_missing),$(call run_target,$(r))) || true; \
+	  $(MAKE) --no-print-directory $(PARALLEL) $(addprefix build-,$(sort $(foreach r,$(coverage_missing),$(firstword $(subst ., ,$(r)))))) && \
+	  $(MAKE) --no-print-directory -k $(PARALLEL) $(foreach r,$(coverage_missing),$(call run_target,$(r))) || true; \
 	fi
 	@printf '%s\n' $(addsuffix /coverage.dat,$(addprefix $(BUILD_DIR)/run/,$(COVERAGE_RUNS))) > $(BUILD_DIR)/coverage_files.txt
 

@@ -14,6 +14,8 @@ else
   SIM_DIR = $(BUILD_DIR)/sim_plain
 endif
 RUN_DIR = $(BUILD_DIR)/run
+# under a make -j that already runs, the compile and the groups take their slots from its jobserver
+in_jobserver = $(findstring --jobserver-auth,$(MAKEFLAGS))
 GROUPS = stream engine fuzz error kill
 
 ifeq ($(INF_SIM),1)
@@ -36,7 +38,7 @@ ifeq ($(RTL_COVERAGE),1)
   COMPILE_ARGS += --coverage-line --coverage-user
 endif
 # the slow files hold only construction and coverage tables, which take minutes at -O1
-BUILD_ARGS += OPT_FAST=-O2 OPT_SLOW=-O0 -j$(shell nproc)
+BUILD_ARGS += OPT_FAST=-O2 OPT_SLOW=-O0 $(if $(in_jobserver),,-j$(shell nproc))
 SIM_ARGS += +verilator+rand+reset+2 +verilator+seed+$(SEED)
 
 export PYTHONPATH := $(UNIT_DIR):$(REPO_DIR)/dv/model:$(PYTHONPATH)
@@ -68,7 +70,7 @@ build:
 # the groups run as separate simulations in parallel, each in its own folder
 test: build
 	@rm -rf $(RUN_DIR)
-	@$(MAKE) --no-print-directory -f $(UNIT_DIR)/Makefile -j$(words $(GROUPS)) \
+	@$(MAKE) --no-print-directory -f $(UNIT_DIR)/Makefile $(if $(in_jobserver),,-j$(words $(GROUPS))) \
 		BUILD_DIR=$(BUILD_DIR) RTL_DIR=$(RTL_DIR) SVA_DIR=$(SVA_DIR) SEED=$(SEED) RTL_COVERAGE=$(RTL_COVERAGE) \
 		$(addprefix group-,$(GROUPS))
 	@$(SUMMARY) $(UNIT_DIR)/test_inf.py $(RUN_DIR) $(GROUPS)
