@@ -119,19 +119,25 @@ FORMAL_RUNS = stg:dv/formal/stg/hw_stg.sby:prove,progress,cover \
   job_rd:dv/formal/job/hw_job_rd.sby:own,land,deliver,cover \
   inf_copy:dv/formal/inf/hw_inf_copy.sby:prove,cover
 
-formal:
+comma = ,
+formal_field = $(word $(2),$(subst :, ,$(filter $(1):%,$(FORMAL_RUNS))))
+FORMAL_TASKS = $(foreach run,$(FORMAL_RUNS),$(foreach task,$(subst $(comma), ,$(word 3,$(subst :, ,$(run)))), \
+  formal-$(word 1,$(subst :, ,$(run))).$(task)))
+.PHONY: $(FORMAL_TASKS)
+
+# every task is its own job under make -j. sby is kept off the jobserver of make, because its
+# time-out runs from the start of the task and would count the wait for a slot
+formal: $(FORMAL_TASKS)
+
+$(FORMAL_TASKS): formal-%:
 	@mkdir -p $(BUILD_DIR)/formal
-	@for run in $(FORMAL_RUNS); do \
-	  name=$${run%%:*}; rest=$${run#*:}; file=$${rest%%:*}; tasks=$$(echo $${rest#*:} | tr , ' '); \
-	  sby -f -j 2 --prefix $(BUILD_DIR)/formal/$$name $$file $$tasks > $(BUILD_DIR)/formal/$$name.log 2>&1; \
-	  for t in $$tasks; do \
-	    mode=$$(sed -n "s/^\($$t: \)\{0,1\}mode //p" $$file | tail -n 1); \
-	    depth=$$(sed -n "s/^\($$t: \)\{0,1\}depth //p" $$file | tail -n 1); \
-	    status=$$(head -n 1 $(BUILD_DIR)/formal/$${name}_$$t/status 2>/dev/null | cut -d ' ' -f 1); \
-	    echo "formal $$name $$t: $${status:-NO RESULT} ($$mode$${depth:+, depth $$depth})"; \
-	    test -f $(BUILD_DIR)/formal/$${name}_$$t/PASS || { echo "formal $$name $$t did not pass"; exit 1; }; \
-	  done; \
-	done
+	@name=$(basename $*); task=$(patsubst .%,%,$(suffix $*)); file=$(call formal_field,$(basename $*),2); \
+	  MAKEFLAGS= sby -f -j 2 --prefix $(BUILD_DIR)/formal/$$name $$file $$task > $(BUILD_DIR)/formal/$${name}_$$task.log 2>&1; \
+	  mode=$$(sed -n "s/^\($$task: \)\{0,1\}mode //p" $$file | tail -n 1); \
+	  depth=$$(sed -n "s/^\($$task: \)\{0,1\}depth //p" $$file | tail -n 1); \
+	  result=$$(head -n 1 $(BUILD_DIR)/formal/$${name}_$$task/status 2>/dev/null | cut -d ' ' -f 1); \
+	  echo "formal $$name $$task: $${result:-NO RESULT} ($$mode$${depth:+, depth $$depth})"; \
+	  test -f $(BUILD_DIR)/formal/$${name}_$$task/PASS || { echo "formal $$name $$task did not pass"; exit 1; }
 
 clean:
 	rm -rf $(BUILD_DIR)
