@@ -3,6 +3,10 @@ BUILDS ?= inf1_flt1 inf1_flt0 inf0_flt1 inf0_flt0
 BUILD_DIR ?= $(CURDIR)/build
 PYTHON ?= python3
 export TMPDIR ?= /tmp
+# one object cache in the build folder for every simulator build, which spares a planted
+# fault's build all the generated files that its line leaves unchanged
+export OBJCACHE ?= $(if $(shell command -v ccache),ccache)
+export CCACHE_DIR ?= $(abspath $(BUILD_DIR))/ccache
 
 # shell fragment: parameters of build $$b
 PARAMS = inf=$${b\#inf}; inf=$${inf%%_*}; flt=$${b\#\#*flt}; params="-GINF_ENABLE=$$inf -GFLT_ENABLE=$$flt"

@@ -32,10 +32,14 @@ def load(selected):
     return rows
 
 
-def apply(row, work):
+def copy(work):
     if work.exists():
         shutil.rmtree(work)
     shutil.copytree(ROOT / "rtl", work / "rtl")
+
+
+def apply(row, work):
+    copy(work)
     path_text, number = row["where"].rsplit(":", 1)
     path = work / path_text
     lines = path.read_text().split("\n")
@@ -53,6 +57,16 @@ def make(folder, target, work, test, log):
             f"BUILD_DIR={work / 'build'}", f"MUTANT_TEST={name}"]
     with open(log, "a") as handle:
         return subprocess.run(args, stdout=handle, stderr=subprocess.STDOUT).returncode
+
+
+def base(suite, build_dir):
+    # an unchanged copy is built first, so that with an object cache each fault's build
+    # compiles only the generated files that its line changes
+    work = build_dir / f"base_{suite}"
+    copy(work)
+    log = work / "run.log"
+    if make(SUITES, "mutant-build", work, f"{suite}:", log) != 0:
+        print(f"unchanged copy for {suite} did not build, see {log}")
 
 
 def equivalent(work, name, log):
@@ -95,7 +109,7 @@ def caught(work, name, log):
     return status.read_text().split()[:1] == ["FAIL"]
 
 
-def run(row, build_dir):
+def run(row, build_dir, built):
     work = build_dir / row["ident"]
     if not apply(row, work):
         return row, "line gone"
@@ -114,6 +128,7 @@ def run(row, build_dir):
             if result:
                 return row, f"killed by {name}"
         return row, "survived"
+    built[suite].result()
     if make(SUITES, "mutant-build", work, row["test"], log) != 0:
         return row, "no build"
     suite, _, names = row["test"].partition(":")
@@ -126,7 +141,10 @@ def run(row, build_dir):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--build-dir", default=str(ROOT / "build" / "mutants"))
-    parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
+    # under make -j the builds take their slots from its jobserver, so more rows can run at once
+    shared = "--jobserver-auth" in os.environ.get("MAKEFLAGS", "")
+    cores = os.cpu_count() or 2
+    parser.add_argument("--jobs", type=int, default=cores if shared else max(1, cores // 2))
     parser.add_argument("select", nargs="*")
     args = parser.parse_args()
     build_dir = pathlib.Path(args.build_dir).resolve()
@@ -136,8 +154,11 @@ def main():
     if not rows:
         print("no mutant rows selected")
         return 1
+    # every base build starts before any row, so a row that waits for its base never blocks it
+    suites = {row["test"].partition(":")[0] for row in rows} & set(SUITES)
     with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
-        results = list(pool.map(lambda row: run(row, build_dir), rows))
+        built = {suite: pool.submit(base, suite, build_dir) for suite in sorted(suites)}
+        results = list(pool.map(lambda row: run(row, build_dir, built), rows))
 
     # survivors listed here are known issues in the README and are reported apart
     listed = pathlib.Path(__file__).with_name("known_survivors.txt")
