@@ -129,9 +129,10 @@ FORMAL_TASKS = $(foreach run,$(FORMAL_RUNS),$(foreach task,$(subst $(comma), ,$(
   formal-$(word 1,$(subst :, ,$(run))).$(task)))
 .PHONY: $(FORMAL_TASKS)
 
-# every task is its own job under make -j. sby is kept off the jobserver of make, because its
-# time-out runs from the start of the task and would count the wait for a slot
-formal: $(FORMAL_TASKS)
+# every task is its own job under make -j, the cover tasks first because they run longest.
+# sby is kept off the jobserver of make, because its time-out runs from the start of the task
+# and would count the wait for a slot
+formal: $(filter %.cover,$(FORMAL_TASKS)) $(filter-out %.cover,$(FORMAL_TASKS))
 
 $(FORMAL_TASKS): formal-%:
 	@mkdir -p $(BUILD_DIR)/formal
