@@ -89,9 +89,11 @@ coverage-top:
 $(addprefix coverage-unit-,$(UNIT_TESTS)): coverage-unit-%:
 	$(MAKE) -C dv/unit/$* coverage-data BUILD_DIR=$(BUILD_DIR)/unit_$*
 
-# in one make -j with test, each collection waits for the runs that write its data
-ifneq ($(filter test,$(MAKECMDGOALS)),)
+# in one make -j with the tests, each collection waits for the runs that write its data
+ifneq ($(filter test test-top,$(MAKECMDGOALS)),)
 coverage-top: | test-top
+endif
+ifneq ($(filter test test-unit,$(MAKECMDGOALS)),)
 $(addprefix coverage-unit-,$(UNIT_TESTS)): coverage-unit-%: | test-unit-%
 endif
 
