@@ -133,13 +133,14 @@ FORMAL_TASKS = $(foreach run,$(FORMAL_RUNS),$(foreach task,$(subst $(comma), ,$(
 
 # every task is its own job under make -j, the cover tasks first because they run longest.
 # sby is kept off the jobserver of make, because its time-out runs from the start of the task
-# and would count the wait for a slot
+# and would count the wait for a slot. Each task has its own work folder (-d), so that no two
+# runs share the status database that --prefix sets up
 formal: $(filter %.cover,$(FORMAL_TASKS)) $(filter-out %.cover,$(FORMAL_TASKS))
 
 $(FORMAL_TASKS): formal-%:
 	@mkdir -p $(BUILD_DIR)/formal
 	@name=$(basename $*); task=$(patsubst .%,%,$(suffix $*)); file=$(call formal_field,$(basename $*),2); \
-	  MAKEFLAGS= sby -f -j 2 --prefix $(BUILD_DIR)/formal/$$name $$file $$task > $(BUILD_DIR)/formal/$${name}_$$task.log 2>&1; \
+	  MAKEFLAGS= sby -f -j 2 -d $(BUILD_DIR)/formal/$${name}_$$task $$file $$task > $(BUILD_DIR)/formal/$${name}_$$task.log 2>&1; \
 	  mode=$$(sed -n "s/^\($$task: \)\{0,1\}mode //p" $$file | tail -n 1); \
 	  depth=$$(sed -n "s/^\($$task: \)\{0,1\}depth //p" $$file | tail -n 1); \
 	  result=$$(head -n 1 $(BUILD_DIR)/formal/$${name}_$$task/status 2>/dev/null | cut -d ' ' -f 1); \
