@@ -100,8 +100,9 @@ endif
 rate:
 	$(MAKE) -C dv/tb rate BUILD_DIR=$(BUILD_DIR)/tb_rate
 
+# MUTANT_ARGS can name rows and --jobs, for example MUTANT_ARGS="--jobs 2 M10 M18"
 mutants:
-	$(PYTHON) dv/mutants/run.py --build-dir $(BUILD_DIR)/mutants
+	$(PYTHON) dv/mutants/run.py --build-dir $(BUILD_DIR)/mutants $(MUTANT_ARGS)
 
 synth:
 	$(MAKE) -C syn synth BUILD_DIR=$(BUILD_DIR)/synth
