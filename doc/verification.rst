@@ -46,6 +46,18 @@ Make targets
      - line and branch coverage per unit and the cover points, merged from the runs of
        ``make test``
 
+CI runs ``make -k -j8 -O lint elab test coverage formal mutants`` in a clean clone. Every
+lint and elaboration build, unit testbench, simulator build, test run and proof task is a job
+of that one make, and the planted-fault builds take their compile slots from its jobserver
+as well. Given with ``test``, ``make coverage`` waits for the runs that write its data, so
+it runs none of them a second time. sby is started outside the jobserver with two processes
+a task, because its time-out also counts the time a task waits for a slot. The simulator
+builds go through ccache, which is kept in the build folder. ``dv/mutants/run.py`` builds an
+unchanged copy of each testbench before the planted faults, so a fault's build recompiles
+only the generated files that its line changes (one to four of 39 for most top-level
+faults, 15 for those in hw_flt). With ``-k`` every failing target is reported, and the
+summaries of the test runs and of the planted faults still list every run.
+
 Test plan
 ---------
 
