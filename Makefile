@@ -3,6 +3,10 @@ BUILDS ?= inf1_flt1 inf1_flt0 inf0_flt1 inf0_flt0
 BUILD_DIR ?= $(CURDIR)/build
 PYTHON ?= python3
 export TMPDIR ?= /tmp
+# one object cache in the build folder for every simulator build, which spares a planted
+# fault's build all the generated files that its line leaves unchanged
+export OBJCACHE ?= $(if $(shell command -v ccache),ccache)
+export CCACHE_DIR ?= $(abspath $(BUILD_DIR))/ccache
 
 # shell fragment: parameters of build $$b
 PARAMS = inf=$${b\#inf}; inf=$${inf%%_*}; flt=$${b\#\#*flt}; params="-GINF_ENABLE=$$inf -GFLT_ENABLE=$$flt"
@@ -21,63 +25,84 @@ lint: lint-verilator lint-slang lint-format
 # than any one module uses
 VERILATOR_LINT = verilator --lint-only -Wall -Wno-UNUSEDPARAM
 
-lint-verilator:
-	@for b in $(BUILDS); do \
-	  $(PARAMS); echo "verilator lint $$b"; \
-	  $(VERILATOR_LINT) -F rtl/hw_orc.f --top-module hw_orc $$params || exit 1; \
-	done
+# one target per build and per unit, so that make -j runs them side by side
+LINT_VERILATOR = $(addprefix lint-verilator-,$(BUILDS))
+LINT_SLANG = $(addprefix lint-slang-,$(BUILDS))
+ELAB_BUILDS = $(addprefix elab-,$(BUILDS))
+ELAB_UNITS = $(addprefix boundary-,$(UNITS))
+.PHONY: $(LINT_VERILATOR) $(LINT_SLANG) $(ELAB_BUILDS) $(ELAB_UNITS)
 
-lint-slang:
-	@for b in $(BUILDS); do \
-	  $(PARAMS); echo "slang $$b"; \
-	  slang -q -F rtl/hw_orc.f --top hw_orc $$params || exit 1; \
-	done
+lint-verilator: $(LINT_VERILATOR)
+
+$(LINT_VERILATOR): lint-verilator-%:
+	@b=$*; $(PARAMS); echo "verilator lint $$b"; \
+	  $(VERILATOR_LINT) -F rtl/hw_orc.f --top-module hw_orc $$params
+
+lint-slang: $(LINT_SLANG)
+
+$(LINT_SLANG): lint-slang-%:
+	@b=$*; $(PARAMS); echo "slang $$b"; \
+	  slang -q -F rtl/hw_orc.f --top hw_orc $$params
 
 lint-format:
 	@status=0; for f in $(RTL_FILES); do \
 	  verible-verilog-format --verify $$f >/dev/null 2>&1 || { echo "not formatted: $$f"; status=1; }; \
 	done; exit $$status
 
-elab:
+elab: $(ELAB_BUILDS) $(ELAB_UNITS)
+
+$(ELAB_BUILDS): elab-%:
 	@mkdir -p $(BUILD_DIR)/elab
-	@for b in $(BUILDS); do \
-	  $(PARAMS); echo "yosys elab $$b"; \
-	  yosys -q -l $(BUILD_DIR)/elab/$$b.log -p "read_slang -F rtl/hw_orc.f $(wildcard rtl/lib/macros/*.v) --top hw_orc $$params; script scripts/elab.ys" >/dev/null || exit 1; \
-	done
-	@for u in $(UNITS); do \
-	  echo "yosys boundary $$u"; \
-	  yosys -q -l $(BUILD_DIR)/elab/boundary_$$u.log -p "read_slang -F rtl/hw_orc.f $(wildcard rtl/lib/macros/*.v) --top $$u; script scripts/boundary.ys" >/dev/null || \
-	    { echo "$$u: an input reaches an output through logic, see $(BUILD_DIR)/elab/boundary_$$u.log"; exit 1; }; \
-	done
+	@b=$*; $(PARAMS); echo "yosys elab $$b"; \
+	  yosys -q -l $(BUILD_DIR)/elab/$$b.log -p "read_slang -F rtl/hw_orc.f $(wildcard rtl/lib/macros/*.v) --top hw_orc $$params; script scripts/elab.ys" >/dev/null
+
+$(ELAB_UNITS): boundary-%:
+	@mkdir -p $(BUILD_DIR)/elab
+	@echo "yosys boundary $*"
+	@yosys -q -l $(BUILD_DIR)/elab/boundary_$*.log -p "read_slang -F rtl/hw_orc.f $(wildcard rtl/lib/macros/*.v) --top $*; script scripts/boundary.ys" >/dev/null || \
+	  { echo "$*: an input reaches an output through logic, see $(BUILD_DIR)/elab/boundary_$*.log"; exit 1; }
 
 test: test-model test-unit test-top
 
 test-model:
 	cd dv/model && $(PYTHON) -m pytest -q tests
 
-test-unit:
-	$(MAKE) -C dv/unit/stg test BUILD_DIR=$(BUILD_DIR)/unit_stg
-	$(MAKE) -C dv/unit/hdr test BUILD_DIR=$(BUILD_DIR)/unit_hdr
-	$(MAKE) -C dv/unit/inf test BUILD_DIR=$(BUILD_DIR)/unit_inf
+UNIT_TESTS = stg hdr inf
+.PHONY: $(addprefix test-unit-,$(UNIT_TESTS)) $(addprefix coverage-unit-,$(UNIT_TESTS)) coverage-top
+
+test-unit: $(addprefix test-unit-,$(UNIT_TESTS))
+
+$(addprefix test-unit-,$(UNIT_TESTS)): test-unit-%:
+	$(MAKE) -C dv/unit/$* test BUILD_DIR=$(BUILD_DIR)/unit_$*
 
 test-top:
 	$(MAKE) -C dv/tb test BUILD_DIR=$(BUILD_DIR)/tb
 
 # merges the coverage that the unit and top-level runs of make test wrote, running any run without data
-coverage:
-	$(MAKE) -C dv/tb coverage-data BUILD_DIR=$(BUILD_DIR)/tb
-	$(MAKE) -C dv/unit/stg coverage-data BUILD_DIR=$(BUILD_DIR)/unit_stg
-	$(MAKE) -C dv/unit/hdr coverage-data BUILD_DIR=$(BUILD_DIR)/unit_hdr
-	$(MAKE) -C dv/unit/inf coverage-data BUILD_DIR=$(BUILD_DIR)/unit_inf
+coverage: coverage-top $(addprefix coverage-unit-,$(UNIT_TESTS))
 	$(PYTHON) dv/coverage/report.py --out $(BUILD_DIR)/coverage $(BUILD_DIR)/tb/coverage_files.txt \
-	  $(BUILD_DIR)/unit_stg/coverage_files.txt $(BUILD_DIR)/unit_hdr/coverage_files.txt \
-	  $(BUILD_DIR)/unit_inf/coverage_files.txt
+	  $(addsuffix /coverage_files.txt,$(addprefix $(BUILD_DIR)/unit_,$(UNIT_TESTS)))
+
+coverage-top:
+	$(MAKE) -C dv/tb coverage-data BUILD_DIR=$(BUILD_DIR)/tb
+
+$(addprefix coverage-unit-,$(UNIT_TESTS)): coverage-unit-%:
+	$(MAKE) -C dv/unit/$* coverage-data BUILD_DIR=$(BUILD_DIR)/unit_$*
+
+# in one make -j with the tests, each collection waits for the runs that write its data
+ifneq ($(filter test test-top,$(MAKECMDGOALS)),)
+coverage-top: | test-top
+endif
+ifneq ($(filter test test-unit,$(MAKECMDGOALS)),)
+$(addprefix coverage-unit-,$(UNIT_TESTS)): coverage-unit-%: | test-unit-%
+endif
 
 rate:
 	$(MAKE) -C dv/tb rate BUILD_DIR=$(BUILD_DIR)/tb_rate
 
+# MUTANT_ARGS can name rows and --jobs, for example MUTANT_ARGS="--jobs 2 M10 M18"
 mutants:
-	$(PYTHON) dv/mutants/run.py --build-dir $(BUILD_DIR)/mutants
+	$(PYTHON) dv/mutants/run.py --build-dir $(BUILD_DIR)/mutants $(MUTANT_ARGS)
 
 synth:
 	$(MAKE) -C syn synth BUILD_DIR=$(BUILD_DIR)/synth
@@ -101,19 +126,27 @@ FORMAL_RUNS = stg:dv/formal/stg/hw_stg.sby:prove,progress,cover \
   job_rd:dv/formal/job/hw_job_rd.sby:own,land,deliver,cover \
   inf_copy:dv/formal/inf/hw_inf_copy.sby:prove,cover
 
-formal:
+comma = ,
+formal_field = $(word $(2),$(subst :, ,$(filter $(1):%,$(FORMAL_RUNS))))
+FORMAL_TASKS = $(foreach run,$(FORMAL_RUNS),$(foreach task,$(subst $(comma), ,$(word 3,$(subst :, ,$(run)))), \
+  formal-$(word 1,$(subst :, ,$(run))).$(task)))
+.PHONY: $(FORMAL_TASKS)
+
+# every task is its own job under make -j, the cover tasks first because they run longest.
+# sby is kept off the jobserver of make, because its time-out runs from the start of the task
+# and would count the wait for a slot. Each task has its own work folder (-d), so that no two
+# runs share the status database that --prefix sets up
+formal: $(filter %.cover,$(FORMAL_TASKS)) $(filter-out %.cover,$(FORMAL_TASKS))
+
+$(FORMAL_TASKS): formal-%:
 	@mkdir -p $(BUILD_DIR)/formal
-	@for run in $(FORMAL_RUNS); do \
-	  name=$${run%%:*}; rest=$${run#*:}; file=$${rest%%:*}; tasks=$$(echo $${rest#*:} | tr , ' '); \
-	  sby -f -j 2 --prefix $(BUILD_DIR)/formal/$$name $$file $$tasks > $(BUILD_DIR)/formal/$$name.log 2>&1; \
-	  for t in $$tasks; do \
-	    mode=$$(sed -n "s/^\($$t: \)\{0,1\}mode //p" $$file | tail -n 1); \
-	    depth=$$(sed -n "s/^\($$t: \)\{0,1\}depth //p" $$file | tail -n 1); \
-	    status=$$(head -n 1 $(BUILD_DIR)/formal/$${name}_$$t/status 2>/dev/null | cut -d ' ' -f 1); \
-	    echo "formal $$name $$t: $${status:-NO RESULT} ($$mode$${depth:+, depth $$depth})"; \
-	    test -f $(BUILD_DIR)/formal/$${name}_$$t/PASS || { echo "formal $$name $$t did not pass"; exit 1; }; \
-	  done; \
-	done
+	@name=$(basename $*); task=$(patsubst .%,%,$(suffix $*)); file=$(call formal_field,$(basename $*),2); \
+	  MAKEFLAGS= sby -f -j 2 -d $(BUILD_DIR)/formal/$${name}_$$task $$file $$task > $(BUILD_DIR)/formal/$${name}_$$task.log 2>&1; \
+	  mode=$$(sed -n "s/^\($$task: \)\{0,1\}mode //p" $$file | tail -n 1); \
+	  depth=$$(sed -n "s/^\($$task: \)\{0,1\}depth //p" $$file | tail -n 1); \
+	  result=$$(head -n 1 $(BUILD_DIR)/formal/$${name}_$$task/status 2>/dev/null | cut -d ' ' -f 1); \
+	  echo "formal $$name $$task: $${result:-NO RESULT} ($$mode$${depth:+, depth $$depth})"; \
+	  test -f $(BUILD_DIR)/formal/$${name}_$$task/PASS || { echo "formal $$name $$task did not pass"; exit 1; }
 
 clean:
 	rm -rf $(BUILD_DIR)
