@@ -11,12 +11,14 @@ ROOT = pathlib.Path(__file__).resolve().parents[2]
 TABLE = pathlib.Path(__file__).with_name("mutants.tsv")
 FORMAL = ROOT / "dv" / "formal"
 
-# test column prefix -> folder whose Makefile runs it
+# test column prefix -> folder whose Makefile runs it, and its make variables; top-level faults
+# run on the build without inflate unless their tests need the engines
 SUITES = {
-    "top": "dv/tb",
-    "unit_stg": "dv/unit/stg",
-    "unit_hdr": "dv/unit/hdr",
-    "unit_inf": "dv/unit/inf",
+    "top": ("dv/tb", []),
+    "top_main": ("dv/tb", ["MUTANT_VARIANT=main"]),
+    "unit_stg": ("dv/unit/stg", []),
+    "unit_hdr": ("dv/unit/hdr", []),
+    "unit_inf": ("dv/unit/inf", []),
 }
 
 
@@ -53,8 +55,9 @@ def apply(row, work):
 
 def make(folder, target, work, test, log):
     suite, _, name = test.partition(":")
-    args = ["make", "-C", str(ROOT / SUITES[suite]), target, f"RTL_DIR={work / 'rtl'}",
-            f"BUILD_DIR={work / 'build'}", f"MUTANT_TEST={name}"]
+    path, variables = SUITES[suite]
+    args = ["make", "-C", str(ROOT / path), target, f"RTL_DIR={work / 'rtl'}",
+            f"BUILD_DIR={work / 'build'}", f"MUTANT_TEST={name}"] + variables
     with open(log, "a") as handle:
         return subprocess.run(args, stdout=handle, stderr=subprocess.STDOUT).returncode
 
@@ -134,6 +137,10 @@ def run(row, build_dir, built):
     suite, _, names = row["test"].partition(":")
     for name in names.split("+"):
         if make(SUITES, "mutant-run", work, f"{suite}:{name}", log) != 0:
+            # a test that refuses the build it was given has not seen the fault
+            results = sorted((work / "build" / "results").glob(f"*{name}.log"))
+            if any("INF_ENABLE = 1 build" in path.read_text() for path in results):
+                return row, f"{name} needs a build with inflate"
             return row, f"killed by {name}"
     return row, "survived"
 

@@ -144,17 +144,20 @@ run-%:
 	exit $$status
 
 # planted-fault runs: MUTANT_TEST names a test as module.test or test
-# planted faults outside hw_inf run on the build without inflate, which builds faster
+# planted faults outside hw_inf run on the build without inflate, which builds faster, unless
+# their tests need the engines
+MUTANT_VARIANT ?= noinf
+
 mutant-build:
-	@$(MAKE) --no-print-directory $(PARALLEL) build-noinf
+	@$(MAKE) --no-print-directory $(PARALLEL) build-$(MUTANT_VARIANT)
 
 mutant-run:
 	@name="$(MUTANT_TEST)"; \
 	case "$$name" in *.*) ;; *) module=$$(grep -l "^async def $$name(" $(TB_DIR)/test_*.py | head -1); \
 	  name="$$(basename $$module .py).$$name";; esac; \
 	mkdir -p $(BUILD_DIR)/results; \
-	$(MAKE) --no-print-directory run-noinf+$$name; \
-	$(PYTHON) $(TB_DIR)/summary.py $(BUILD_DIR)/results noinf.$$name
+	$(MAKE) --no-print-directory run-$(MUTANT_VARIANT)+$$name; \
+	$(PYTHON) $(TB_DIR)/summary.py $(BUILD_DIR)/results $(MUTANT_VARIANT).$$name
 
 # coverage of every regression run as the last test run left it; runs whose data is missing are run here
 coverage_missing = $(foreach r,$(COVERAGE_RUNS),$(if $(wildcard $(BUILD_DIR)/run/$(r)/coverage.dat),,$(r)))
