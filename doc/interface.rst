@@ -724,10 +724,8 @@ Throughput
    * - direct, delta and patched-base runs of 512 values at 32- and 64-bit output,
        codec none, 150-cycle memory latency
      - at least 0.9 output beats per cycle
-   * - short repeats of 3 to 10 values at 8-, 16- and 32-bit output
+   * - short repeats of 3 to 10 values at 8-, 16-, 32- and 64-bit output
      - at least one run per cycle
-   * - short repeats at 64-bit output
-     - ``min(1, 8 / c)`` runs per cycle for count ``c``, the port limit
    * - inflate with eight engines busy on 16 KiB chunks at zlib level 6
      - at least 6 decoded bytes per cycle
    * - record of a failed job after detection

@@ -463,8 +463,11 @@ runs the row's catching tests on it. A test column ``proof:<name>`` runs
 ``dv/formal/mutants/<name>.sby``, a SymbiYosys miter of the product and the copy, reset
 together, outputs compared and proved by PDR, or ``<name>.eqy`` with eqy. Such a row passes
 when the fault cannot change the outputs. A column ``formal:<name>`` runs the property
-proof of that name on the copy, and a counterexample kills the fault. Every row runs in
-``.ci/run``, so the whole table runs on the RTL of each change.
+proof of that name on the copy, and a counterexample kills the fault. A column ``top:``
+runs its tests on the build without inflate, which builds faster, and ``top_main:`` on the
+build with both options, for faults that only inflate tests reach (M32). A test that
+stops because its build lacks inflate is reported as such and never counts as a kill.
+Every row runs in ``.ci/run``, so the whole table runs on the RTL of each change.
 
 .. list-table::
    :header-rows: 1
@@ -495,24 +498,23 @@ again before it is used.
 Testbench limits
 ~~~~~~~~~~~~~~~~
 
-When one input byte both takes an inflated chunk past the chunk-size limit and completes a
-later Deflate fault, the reference model expects the later fault's code, as zlib reports
-it, although the output passed the limit first. The interface specification gives the
-byte of each fault but not which code wins in that case, and no run has produced it. In
-the hostile-input campaign (``HOSTILE_SEED`` 1 to 16, 80 runs) the block reported the
-expected byte in all 771 inflate faults, and in 50 more with the default seeds.
+Two faults of one chunk that fall on the same stream byte may report either code, so the
+reference model gives the set of codes allowed at that byte
+(``test_edges.test_edge_limit_meets_fault`` builds the case on purpose). In the
+hostile-input campaign (``HOSTILE_SEED`` 1 to 16, 80 runs) the block reported the expected
+byte in all 771 inflate faults, and in 50 more with the default seeds.
 
-The inflate unit testbench (``dv/unit/inf``) accepts any fault offset inside the chunk body
-unless a case asks for the exact byte. The top-level tests compare the exact byte.
+The inflate unit testbench and the top-level tests both expect the exact stream byte of
+every Deflate fault.
 
-For a job that ends in error the reference model gives the output bitmap in whole bytes
-only. The last, partial byte of a failed job's bitmap must therefore keep its old value in
-the window check, which is stricter than the specification's mix of old data and correct
-results. ``test_edges.test_edge_bitmap_capacity`` takes the full bitmap for its overflow
-jobs, whose rows are all known.
+A failed job's bitmap is checked bit by bit. A row the job decided may hold its old bit or
+its result, the padding bits past the decided rows may hold their old value or zero, and
+every other bit keeps its old value.
 
-The testbench reads every window of a job whole, so legal jobs with windows near 4 GiB
-cannot be simulated. For them only the descriptor-check rejections are tested.
+The window check keeps the old contents of a window page only when that page is first
+written, so windows of up to 4 GiB are simulated (``test_windows``). Completed jobs with
+bitmap windows of that size are not simulated, because 2^32 values take too long, so
+``test_windows.test_window_large_bitmaps`` ends its jobs short of their count.
 
 The write check of the hostile-input sweeps assumes that the windows of jobs in flight do
 not overlap, and the sweeps keep them apart.
