@@ -148,10 +148,10 @@ Gate-level checks of `make gate` on the netlist above, and of
 | `test_gate_reset`, reset from x | passed |
 | `test_gate_jobs_known_start`, two jobs | passed, 3,008 cycles |
 | `test_gate_jobs` and `test_gate_four_jobs` from x | failed, x in the first output burst |
-| hw_job, hw_dec netlists, both jobs tests from x | passed |
-| hw_flt, hw_chk netlists from x | failed, passed with the traced flops started known |
-| hw_stg netlist from x | two-job test stopped with x outputs, passed with the traced flops started known |
-| hw_hdr netlist from x | four-job test failed, passed with the traced flops started known |
+| hw_dec netlist, both jobs tests from x | passed |
+| hw_job netlist, both jobs tests from x (before the job table split) | passed |
+| hw_flt, hw_chk and hw_stg netlists, both jobs tests from x | passed |
+| hw_hdr netlist from x | two-job test passed, four-job test failed (listed) |
 
 ## Known issues
 
@@ -162,31 +162,24 @@ Traces and full reasons are in *Headwater-ORC implementation* (Layout, Gate leve
 - 11 of the 18 partitions, hw_job's among them, are not laid out, because time ran out.
 - `hdr_parse` was laid out with an earlier revision of the layout settings and not again.
 - `make synth` and its netlist predate the last RTL changes, because the layouts held the machine.
-- `make gate` job tests fail from x, and the two jobs pass from a known start, which points to x-pessimism (not traced).
-- The hw_flt netlist gives an x row count from x, because of x-pessimism in one OA21x2 cell.
-- The hw_chk netlist gives two x read address bits from x, because of x-pessimism in the address path.
-- The hw_stg netlist gives x outputs from x, because of x-pessimism in a SECDED count (four-job test not run).
-- The hw_hdr netlist fails the four-job test from x, two x bits traced to x-pessimism, the third undecided.
+- `make gate` job tests fail from x on the netlist of the older RTL, which left the slot widths unreset. The widths are now reset and the full netlist was not rebuilt.
+- The hw_hdr netlist fails the four-job test from x, because the parser's unreset first value of a run meets x-pessimism (two bits traced, the third undecided).
 - Netlists are simulated with each cell inlined from its model, because 1.39 million instances did not compile in 8 GB.
 - Netlist `m_axi_wlast` and strobe-low bytes are x with no beat offered, because the write FIFO is not reset.
 - Three submodules pass the 40,000-cell partition aim, because their hardest logic lies in smaller modules.
 - The hw_stg synthesis row predates its award register, and an award that finds no line costs a cycle.
-- `stg_busy` leaves hw_stg through an OR of flops, though no input reaches it.
-- `rtl/job/hw_job_table.v` and `rtl/chk/hw_chk_walk.v` pass the 600-line guideline, and six walker outputs are logic on inputs.
+- `rtl/hw_orc.v` (615 lines of logic) and `rtl/job/hw_job.v` (604) sit at the 600-line split guideline, because they hold their units' instance wiring.
+- Six outputs of `hw_chk_walk` are logic on its inputs, because they stay inside hw_chk, where the walker's layout times them as port-to-port paths.
 - `job_kill_next` reaches the read streamer's output register through logic, timed only from module ports because it stays in hw_job.
 - A patched-base run costs 35 cycles in hw_hdr, one above the aim, so its 32-bit rate clears the target by 0.1%.
 - 64-bit short repeats miss the target, because runs of more than eight values need more than one write beat.
-- 32-bit short repeats lose one cycle, also on earlier RTL, not traced to the block or the measuring window.
 - The read streamer proof omits beat data and bounds no killed slot's release, because a live slot ahead can wait.
 - The staging proof allows one open chunk per producer, so longer producer lists rely on simulation.
 - The job table proof assumes in-order allocation and completion, which `hw_job_table_sva` asserts in simulation.
 - Continuous assignments without `?:` have no coverage points, because Verilator does not count them.
 - Unreachable `default` arms and `code_bits` are missed lines, kept because they return state machines to idle or size extractors.
 - Three of the four builds run a subset of the top-level regression.
-- Where one byte passes the chunk-size limit and ends a Deflate fault, the model expects zlib's code, because the specification does not rank them.
-- The inflate unit testbench accepts any fault offset in the body unless a case asks, and the top-level tests check the byte.
-- A failed job's partial last bitmap byte must keep its old value, because the model gives whole bytes.
-- Jobs with windows near 4 GiB are not simulated, because the testbench reads every window whole.
+- Completed jobs with bitmap windows near 2^29 bytes are not simulated, because 2^32 values take too long (`test_windows` ends them short).
 - The hostile-input write check assumes that the windows of jobs in flight do not overlap, and the sweeps keep them apart.
 - A stored chunk in a zlib stream waits one read latency, because the walker reads 32 beats ahead at most.
 - A killed job's pages are freed only when its entries reach the head of the order queue, within the recovery target.
