@@ -32,9 +32,9 @@ module hw_flt_sva #(
     input wire [1:0] bb_slot,
     input wire bb_eoj,
     input wire acc_accept,
-    input wire [7:0] acc_after,
+    input wire [8:0] acc_after,
     input wire [5:0] acc_offset,
-    input wire [7:0] acc_fill,
+    input wire [8:0] acc_fill,
     input wire acc_partial
 );
 
@@ -161,13 +161,13 @@ module hw_flt_sva #(
 
   // accumulator
   accept_offset :
-  assert property (@(posedge clk) disable iff (!rst_n) acc_accept |-> acc_after == {2'd0, acc_offset});
+  assert property (@(posedge clk) disable iff (!rst_n) acc_accept |-> acc_after < 9'd128 && acc_after[5:0] == acc_offset);
 
   fill_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) acc_fill < 8'd192);
+  assert property (@(posedge clk) disable iff (!rst_n) acc_fill < 9'd256);
 
   partial_below_beat :
-  assert property (@(posedge clk) disable iff (!rst_n) acc_partial |-> acc_fill < 8'd64);
+  assert property (@(posedge clk) disable iff (!rst_n) acc_partial |-> acc_fill < 9'd64);
 
 endmodule
 

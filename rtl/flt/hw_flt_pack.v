@@ -31,9 +31,11 @@ module hw_flt_pack (
   localparam LANE_BYTES = HW_VALUE_W / 8;
   localparam TOKEN_BYTES = HW_LANES * LANE_BYTES;
   localparam TOKEN_BYTES_W = 8;
-  localparam SPAN_BYTES = TOKEN_BYTES + HW_BEAT_BYTES;
+  localparam ROTATE_BYTES = TOKEN_BYTES + HW_BEAT_BYTES;
+  localparam ROTATE_W = ROTATE_BYTES * 8;
+  localparam SPAN_BYTES = ROTATE_BYTES + HW_BEAT_BYTES;
   localparam SPAN_W = SPAN_BYTES * 8;
-  localparam FILL_W = 8;
+  localparam FILL_W = 9;
 
   input wire clk;
   input wire rst_n;
@@ -139,14 +141,14 @@ module hw_flt_pack (
   wire run_kill;
   wire [HW_BEAT_W-1:0] run_offset;
   wire [HW_COUNT_W-1:0] run_rows;
-  wire [SPAN_W-1:0] rotate_data;
+  wire [ROTATE_W-1:0] rotate_data;
   wire rt_ready;
   wire rt_load;
 
   assign run_kill = job_kill[run_slot_q];
   assign run_offset = run_kill ? {HW_BEAT_W{1'b0}} : run_offset_q;
   assign run_rows = run_kill ? {HW_COUNT_W{1'b0}} : run_rows_q;
-  assign rotate_data = {{(SPAN_W - LANES_W) {1'b0}}, pk_compact} << {run_offset, 3'b000};
+  assign rotate_data = {{(ROTATE_W - LANES_W) {1'b0}}, pk_compact} << {run_offset, 3'b000};
   assign rt_load = pk_valid && rt_ready;
 
   always @(posedge clk or negedge rst_n) begin
@@ -173,7 +175,7 @@ module hw_flt_pack (
   reg rt_eoj_s1;
   reg [TOKEN_BYTES_W-1:0] rt_bytes_s1;
   reg [HW_BEAT_W-1:0] rt_offset_s1;
-  reg [SPAN_W-1:0] rt_data_s1;
+  reg [ROTATE_W-1:0] rt_data_s1;
   reg [HW_COUNT_W-1:0] rt_values_s1;
   reg [HW_COUNT_W-1:0] rt_rows_s1;
   wire rt_consume;
@@ -220,9 +222,13 @@ module hw_flt_pack (
   wire push_partial;
   wire push_eoj;
   wire [FILL_W-1:0] acc_after;
+  wire acc_room;
   wire acc_accept;
   wire [SPAN_W-1:0] acc_shifted;
-  wire [HW_BEAT_BYTES-1:0] acc_waiting;
+  wire acc_high;
+  wire [HW_BEAT_BYTES-1:0] offset_waiting;
+  wire [2*HW_BEAT_BYTES-1:0] acc_waiting;
+  wire [SPAN_W-1:0] rt_placed;
   wire [SPAN_W-1:0] acc_merged;
 
   assign acc_drop = (acc_fill_q != {FILL_W{1'b0}}) && job_kill[acc_slot_q];
@@ -236,22 +242,30 @@ module hw_flt_pack (
   assign push_eoj = rt_live_eoj && (acc_fill_q == {FILL_W{1'b0}});
 
   assign acc_after = (push_full && bt_ready) ? acc_fill_q - HW_BEAT_BYTES[FILL_W-1:0] : acc_fill_q;
-  assign acc_accept = rt_live_data && (acc_after < HW_BEAT_BYTES);
+  // take a token while under two beats wait, so that a token longer than a beat does not stall
+  // the next one while the port drains a beat per cycle
+  assign acc_room = (acc_after < 2 * HW_BEAT_BYTES);
+  assign acc_accept = rt_live_data && acc_room;
   // a token with no selected value adds nothing, so it passes while the accumulator is full
   assign rt_consume = rt_kill || (push_eoj && bt_ready) ||
-      (rt_live_data && ((acc_after < HW_BEAT_BYTES) || (rt_bytes_s1 == {TOKEN_BYTES_W{1'b0}})));
+      (rt_live_data && (acc_room || (rt_bytes_s1 == {TOKEN_BYTES_W{1'b0}})));
 
   assign acc_shifted = (push_full && bt_ready) ? (acc_data_q >> HW_DATA_W) : acc_data_q;
 
-  // a token starts at its own offset, the bytes below it are still waiting in the accumulator
-  assign acc_waiting = ~({HW_BEAT_BYTES{1'b1}} << rt_offset_s1);
+  // a token starts at its own offset, one beat up while a full beat waits below it, and the
+  // bytes below it are still waiting in the accumulator
+  assign acc_high = (acc_after >= HW_BEAT_BYTES);
+  assign offset_waiting = ~({HW_BEAT_BYTES{1'b1}} << rt_offset_s1);
+  assign acc_waiting = acc_high ? {offset_waiting, {HW_BEAT_BYTES{1'b1}}} :
+      {{HW_BEAT_BYTES{1'b0}}, offset_waiting};
+  assign rt_placed = acc_high ? {rt_data_s1, {HW_DATA_W{1'b0}}} : {{HW_DATA_W{1'b0}}, rt_data_s1};
 
   generate
     for (i = 0; i < SPAN_BYTES; i = i + 1) begin : g_merge
-      if (i < HW_BEAT_BYTES) begin : g_low
-        assign acc_merged[i*8+:8] = acc_waiting[i] ? acc_shifted[i*8+:8] : rt_data_s1[i*8+:8];
+      if (i < 2 * HW_BEAT_BYTES) begin : g_low
+        assign acc_merged[i*8+:8] = acc_waiting[i] ? acc_shifted[i*8+:8] : rt_placed[i*8+:8];
       end else begin : g_high
-        assign acc_merged[i*8+:8] = rt_data_s1[i*8+:8];
+        assign acc_merged[i*8+:8] = rt_placed[i*8+:8];
       end
     end
   endgenerate
