@@ -179,12 +179,8 @@ async def repeat_case(dut, width, half=False):
     runs = bisect.bisect_left(ends, last_values) - bisect.bisect_left(ends, first_values)
     cycles = bursts[-2][0] - bursts[0][0]
 
-    # the output port carries 64 bytes per cycle, so a run of c values needs max(1, c w / 512) cycles
-    bound = len(counts) / sum(max(1.0, count * width / 512) for count in counts)
     rate = runs / cycles
-    note = ""
-    if rate < REPEAT_TARGET:
-        note = ", missed" if half else f", missed, write port bound {bound:.3f}"
+    note = ", met" if rate >= REPEAT_TARGET else ", missed"
     tail = f", {runs} runs in {cycles} cycles"
     if half:
         tail += f", {sum(kept)} of {total} rows selected"
