@@ -307,15 +307,17 @@ Rate runs
 read latency and 150 cycles of write-response latency. Cycle counts come from the
 simulation.
 
-A short repeat of *c* 64-bit values fills *c*/8 beats of the 512-bit write port, so runs
-of more than eight values limit the rate to min(1, 8/*c*) runs per cycle. Over the counts
-of 3 to 10 in the rate stream that limit is 0.955.
+Runs share write beats, so a short repeat of *c* 64-bit values takes 8\ *c* of the 64 bytes
+that the write port carries per cycle. The counts of 3 to 10 in the rate stream average
+52 bytes per run, within one run per cycle. The packer takes a token while fewer than two
+beats wait in its accumulator, so a run of nine or ten values does not hold back the next.
 
-At 32-bit output 8,041 short repeats took 8,042 cycles. ``make rate`` prints this as
-1.000 and reports it as missed. The RTL before the last changes gives the same count in
-the same test, so the lost cycle predates them, and the 1.000 printed before hid it. It
-has not been traced whether the cycle is a bubble in the block or a fencepost of the
-test's measuring window.
+At 32-bit output 8,042 short repeats take 8,042 cycles. At 64-bit output 8,128 short
+repeats take 8,131 cycles, which ``make rate`` prints as 1.000 and reports as missed. Each
+of the three lost cycles is a token held while the accumulator holds 192 bytes, after a
+streak of runs longer than eight values has built up two waiting beats. A deeper
+accumulator is needed to absorb such a streak. Under the predicate that keeps half the
+rows, 8,050 runs take 8,050 cycles.
 
 A patched-base run costs 35 cycles in hw_hdr, the limit of the budget and one above its
 34-cycle aim. End to end the patched-base rate at 32-bit output is 0.901 beats per cycle,
