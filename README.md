@@ -76,9 +76,9 @@ by `make rate`, and the inflate unit's by `make -C dv/unit/inf rate`.
 | delta runs, 32 / 64-bit output | >= 0.9 beats/cycle | 0.942 / 0.970 |
 | patched-base runs, 32 / 64-bit output | >= 0.9 beats/cycle | 0.901 / 0.970 |
 | predicate, every row selected, 32 / 64-bit | reported | 0.956 / 0.984 |
-| short repeats, 8 and 16-bit output | >= 1 run/cycle | 1.000 |
-| short repeats, 32-bit output | >= 1 run/cycle | 0.9999 (8,041 runs in 8,042 cycles), missed |
-| short repeats, 64-bit output | >= 1 run/cycle | 0.955, missed |
+| short repeats, 8, 16 and 32-bit output | >= 1 run/cycle | 1.000 (7,663, 7,947 and 8,042 runs in as many cycles) |
+| short repeats, 64-bit output | >= 1 run/cycle | 0.9996 (8,128 runs in 8,131 cycles), missed |
+| short repeats, 64-bit output, predicate keeping half the rows | >= 1 run/cycle | 1.000 (8,050 runs in 8,050 cycles) |
 | inflate, four zlib jobs, all eight engines busy | >= 6 bytes/cycle | 9.42 (ratio 1.67) |
 | inflate unit, eight engines, 16 KiB chunks | >= 6 bytes/cycle | 8.86 (ratio 1.7) |
 | failed job's record after detection | <= 4,000 cycles | 182 |
@@ -172,7 +172,7 @@ Traces and full reasons are in *Headwater-ORC implementation* (Layout, Gate leve
 - Six outputs of `hw_chk_walk` are logic on its inputs, because they stay inside hw_chk, where the walker's layout times them as port-to-port paths.
 - `job_kill_next` reaches the read streamer's output register through logic, timed only from module ports because it stays in hw_job.
 - A patched-base run costs 35 cycles in hw_hdr, one above the aim, so its 32-bit rate clears the target by 0.1%.
-- 64-bit short repeats miss the target, because runs of more than eight values need more than one write beat.
+- 64-bit short repeats lose 3 cycles in 8,131, because a streak of nine- and ten-value runs fills the packer's two-beat accumulator.
 - The read streamer proof omits beat data and bounds no killed slot's release, because a live slot ahead can wait.
 - The staging proof allows one open chunk per producer, so longer producer lists rely on simulation.
 - The job table proof assumes in-order allocation and completion, which `hw_job_table_sva` asserts in simulation.
