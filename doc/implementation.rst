@@ -248,10 +248,14 @@ that the pins of a partition with many ports fit along the die edge.
      - hw_job_rd_land
      - 40
      - read streamer landing buffer and delivery
-   * - ``job_table``
-     - hw_job_table
-     - 11
-     - job table
+   * - ``job_config``
+     - hw_job_config
+     - 10
+     - per-slot descriptor fields
+   * - ``job_slots``
+     - hw_job_slots
+     - 25
+     - slot state, job start, records, errors, aborts and kills
    * - ``job_wr``
      - hw_job_wr
      - 30
@@ -263,19 +267,18 @@ logic of hw_hdr (parser and unpacker) and of an engine (decoder 35,773 and histo
 13,524 cells in unit syntheses) lies in modules below them, and those modules are the
 partitions.
 
-Two files are past the 600-line split guideline: ``rtl/job/hw_job_table.v`` (702 lines,
-642 without blank and comment lines) and ``rtl/chk/hw_chk_walk.v`` (666 lines). The walker
+``rtl/hw_orc.v`` (615 lines without blank and comment lines) and ``rtl/job/hw_job.v``
+(604) sit at the 600-line split guideline, because they hold the instance wiring of their
+units. The job table was divided into ``hw_job_config`` and ``hw_job_slots``, which
+exchange only the allocated slot and the codec flag, both from flops. The chunk walker
 was taken out of hw_chk as a partition, and six of its outputs (``bt_pop``, ``fr_valid``,
 ``rq_start``, ``rq_flush``, ``rq_redirect``, ``pk_close``) are logic on its inputs, as they
 were inside hw_chk. They stay inside hw_chk, and in the walker's layout they are
 port-to-port paths that meet both budgets.
 
-Two further paths are timed only in part. The job
-table announces each kill one cycle ahead on ``job_kill_next``, which reaches the read
-streamer's output register through logic. The path lies inside hw_job and has been timed
-only from each module's own ports. hw_stg's ``stg_busy`` status output is an OR of the
-unit's own flops, not one flop. No input reaches it through logic, which ``make elab``
-checks, but it leaves the unit through a gate.
+One further path is timed only in part. The job table announces each kill one cycle ahead
+on ``job_kill_next``, which reaches the read streamer's output register through logic. The
+path lies inside hw_job and has been timed only from each module's own ports.
 
 Layout
 ------
@@ -354,7 +357,7 @@ Gate level
 
 ``make gate`` simulates the netlist of ``make synth`` in Icarus Verilog with the flow's
 ASAP7 cell models and the macro models of ``rtl/lib/macros``. The netlist preparation,
-the tests and the cone analysis are described in *Gate-level checks*. Neither Icarus nor
+and the tests are described in *Gate-level checks*. Neither Icarus nor
 Verilator compiled the 1.39 million cell instances within 8 GB, so every cell is replaced
 by the logic of its own model before compilation. ``make -C dv/gate cells`` checks each
 replacement against its model on every input of 0, 1 and x.
@@ -379,6 +382,9 @@ reach it, and with those widths forced the packer output is known. With a job in
 slot the x still appears, so something other than those widths carries x there too. The
 same two jobs pass when every register starts at 0 or 1 (one seed), which points to
 x-pessimism of the synthesized logic. The gate path of this netlist has not been traced.
+The slot widths and the other mode and format fields of ``hw_job_config`` are now reset,
+and the flops traced in the unit netlists below as well, but the full design has not been
+synthesized again, so these tests have not been repeated on the present RTL.
 
 While no beat is offered, ``m_axi_wlast`` and the write data bytes whose strobe is low
 are x, because the write FIFO storage has no reset. AXI allows this, but a strict checker
@@ -389,34 +395,15 @@ Unit netlists
 
 ``make -C dv/gate unit UNIT=<module>`` runs the two jobs tests with one unit from the
 netlist of ``make -C syn unit`` and the rest of hw_orc in RTL, which compiles in under a
-minute. Chosen flops can start at 0 or 1, and the unit's nets can be dumped.
-``dv/gate/x_cone.py`` decides from such a dump whether an x is pessimism of the cell
-logic. hw_chk, hw_stg, hw_hdr, hw_job, hw_dec and hw_flt were run from their own netlists
-of the present RTL. hw_job and hw_dec pass both tests from an all-x start. The others fail
-from x as below, and pass with the traced flops started at 0 or 1.
+minute. Chosen flops can start at 0 or 1, and the unit's nets can be dumped. hw_dec passes
+both tests from an all-x start, and so did hw_job before the job table was divided.
 
-hw_flt
-   Both tests fail with the row count of the first completion record x. The packer's row
-   count register takes x from the count of the compactor's output slice, which is not
-   reset and not yet written, while no token is offered. The register's data input is 0
-   for every value of those bits, so this is x-pessimism, traced to one OA21x2 cell. Both
-   tests pass when only the ten count flops start at 0 or 1.
-
-hw_chk
-   Both tests fail at the first read request, whose address has two bits x. The read
-   requester's address register is not reset and keeps x in bits 12 and 32 when it loads
-   the stream base, because the synthesized logic combines each old bit with its own
-   inverse. The data inputs are known for every value of the old bits, so this is
-   x-pessimism, and both tests pass when only those two flops start at 0 or 1.
-
-hw_stg
-   In ``test_gate_jobs`` the staging outputs are x from 418.7 ns, and the run was stopped
-   at 16.5 µs without a result. A corrected-word count of the SECDED stage, which reset
-   clears, turns x at the second clock edge after reset, because its adder reads the
-   unreset count of the last line while that count's valid is low. The data input is 0
-   for every value of the x bits (x-pessimism), and both tests pass when only the seven
-   flops of that count and its slot start at 0 or 1. The four-job test has not been run
-   from an all-x start.
+hw_flt, hw_chk and hw_stg first failed from x, each traced to x-pessimism of single cells
+on unreset flops: the compactor's token count, read by the packer's row count through an
+OA21x2 cell, bits 12 and 32 of the read requester's address, and the corrected-word count
+of the SECDED stage with its slot. These flops are control state and are now reset, and
+all three units pass both tests from an all-x start. The traced cells are listed in
+*Gate-level checks*.
 
 hw_hdr
    ``test_gate_jobs`` passes. ``test_gate_four_jobs`` fails when no record arrives within
