@@ -304,13 +304,14 @@ regression. The other three run their own subset:
 
 The hostile-input sweeps, the edge tests (``test_edges``) and the backpressure tests
 therefore run in the main build only. Planted faults outside hw_inf run on the build
-without inflate, which compiles faster.
+without inflate, which compiles faster, unless their tests need the engines.
 
-The last ``.ci/run``, in a clean clone on the machine shared with a layout and other
-builds, took 7,584 s, and the one before it 2,697 s. Both are past the half-hour aim,
-mostly because of the simulator builds with coverage instrumentation and the planted-fault
-builds. The 32 edge tests took 1,785 s of the 6,604 s that the top-level tests ran,
-summed over their runs, which run in parallel.
+One ``.ci/run`` in a clean clone took 2,723 s, on the 8-core machine while two layouts
+ran beside it with seven threads between them (load average 16.8 over the run, at most
+22.1). Sampled every 20 s, the proofs ran from the first to the 32nd minute, the planted
+faults from the 18th to the 45th, and simulator builds and test runs throughout. The
+previous layout of the CI targets, one after another, took 55 minutes on an idle machine.
+The run time on an idle machine with the targets side by side has not been measured.
 
 Rate runs
 ~~~~~~~~~

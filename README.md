@@ -84,19 +84,19 @@ by `make rate`, and the inflate unit's by `make -C dv/unit/inf rate`.
 | failed job's record after detection | <= 4,000 cycles | 182 |
 | abort-all to idle | <= 4,000 cycles | 591 |
 
-Coverage of `rtl/` from `make coverage`, merged over the 133 top-level runs of the four
+Coverage of `rtl/` from `make coverage`, merged over the 136 top-level runs of the four
 builds and the three unit testbenches of the last `.ci/run`. The target is 90% of lines
 and of branches in every unit and every cover point hit, and every cover point was hit.
 
 | Unit | Lines | Branches |
 | --- | --- | --- |
-| hw_job | 401 / 402 (99.8%) | 406 / 410 (99.0%) |
-| hw_chk | 171 / 175 (97.7%) | 215 / 220 (97.7%) |
+| hw_job | 411 / 412 (99.8%) | 411 / 415 (99.0%) |
+| hw_chk | 178 / 182 (97.8%) | 218 / 223 (97.8%) |
 | hw_inf | 572 / 576 (99.3%) | 552 / 555 (99.5%) |
-| hw_stg | 116 / 116 (100%) | 168 / 168 (100%) |
+| hw_stg | 120 / 120 (100%) | 166 / 166 (100%) |
 | hw_hdr | 281 / 289 (97.2%) | 263 / 266 (98.9%) |
 | hw_dec | 67 / 67 (100%) | 125 / 125 (100%) |
-| hw_flt | 172 / 177 (97.2%) | 163 / 168 (97.0%) |
+| hw_flt | 174 / 179 (97.2%) | 167 / 172 (97.1%) |
 | lib | 20 / 20 (100%) | 36 / 36 (100%) |
 | top | none to count | none to count |
 
@@ -109,8 +109,10 @@ Unbounded proofs of `make formal`:
 | `dv/formal/job/hw_job_rd.sby` | landing slot ownership, beat placement, delivery order and kill handling | k-induction |
 | `dv/formal/inf/hw_inf_copy.sby` | a history write carries the line completed the cycle before | k-induction |
 
-`make mutants` runs every fault of `dv/mutants/mutants.tsv`. M09 and M17 are the waived
-survivors. M21 and M27 are proved equivalent and M22 is killed by a property proof.
+`make mutants` runs every fault of `dv/mutants/mutants.tsv` (these are deliberate test
+bugs, applied to a copy of `rtl/`): 28 of 30 pass in the last `.ci/run`, and M09 and M17
+are the waived survivors. M21 and M27 are proved equivalent and M22 is killed by a
+property proof.
 
 Full design from `make synth` on the RTL before its last changes, slow corner, data pins.
 The target of slack >= 0 at 3.0 ns is met.
@@ -135,10 +137,11 @@ of slack >= 0 at 3.0 ns at both corners, with no routing violation, is met in si
 | `hdr_parse` | 6,074 | 652 | 3,147 | +232.4 | +27.0 | +766.0 | +44.0 | 41 |
 | `dec_delta0` | 18,499 | 2,005 | 24,210 | +354.3 | +97.8 | +1,264.8 | +49.7 | 37 |
 | `chk_walk` | 9,887 | 1,080 | 2,897 | +511.5 | +85.6 | +887.2 | +38.4 | 20 |
-| `inf_copy` | 17,937 | 15,336 | 38,672 | +431.5 | +35.9 | +859.8 | **−12.3** | 47 |
-| `stg_ecc` | 19,104 | 2,568 | 10,648 | +1,520.0 | +84.3 | +1,806.8 | +36.0 | 24 |
+| `inf_copy` | 18,102 | 15,348 | 38,672 | +440.9 | +59.8 | +863.9 | +14.9 | 164 |
+| `stg_ecc` (RTL before its count reset) | 19,104 | 2,568 | 10,648 | +1,520.0 | +84.3 | +1,806.8 | +36.0 | 24 |
 | `flt_sel` | 27,206 | 3,492 | 13,987 | +15.2 | +92.9 | +655.0 | +38.3 | 114 |
 | `inf_decode` | 42,789 | 7,936 | 19,149 | +46.1 | +80.1 | +1,422.4 | +26.2 | 110 |
+| `job_slots` | 12,217 | 1,473 | 5,563 | +972.0 | +82.3 | +1,098.9 | +37.0 | 65 |
 
 Gate-level checks of `make gate` on the netlist above, and of
 `make -C dv/gate unit UNIT=<unit>` on one unit's own netlist of the present RTL:
@@ -187,4 +190,4 @@ Traces and full reasons are in *Headwater-ORC implementation* (Layout, Gate leve
 - hw_inf's spare ticket-slice register cover is never hit, because tickets go only to idle engines.
 - A killed command behind a live one in hw_dec's command slice waits until the live one is taken, because the slice is in order.
 - Tickets take one more cycle to their engine, and would block the slice if the walker sent one to a busy engine.
-- The CI command ran 7,584 s, past the half-hour aim, mostly in instrumented and planted-fault builds.
+- One `.ci/run` took 2,723 s, past the half-hour aim, on the machine shared with two layouts (load 16.8); its time on an idle machine is not measured.
