@@ -142,6 +142,7 @@ of slack >= 0 at 3.0 ns at both corners, with no routing violation, is met in si
 | `flt_sel` | 27,206 | 3,492 | 13,987 | +15.2 | +92.9 | +655.0 | +38.3 | 114 |
 | `inf_decode` | 42,789 | 7,936 | 19,149 | +46.1 | +80.1 | +1,422.4 | +26.2 | 110 |
 | `job_slots` | 12,217 | 1,473 | 5,563 | +972.0 | +82.3 | +1,098.9 | +37.0 | 65 |
+| `job_rd_req` | 6,566 | 868 | 2,121 | +205.4 | +98.2 | +743.2 | +47.0 | 20 |
 
 Gate-level checks of `make gate` on the netlist above, and of
 `make -C dv/gate unit UNIT=<unit>` on one unit's own netlist of the present RTL:
