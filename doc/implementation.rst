@@ -317,40 +317,45 @@ an unrouted net.
 Results
 ~~~~~~~
 
-Seven of the 18 partitions are laid out, and their figures are given in *Headwater-ORC*,
-section Results.
-Every one of them has every net routed and no routing violation at the end of detailed
-routing. Cells and cell area include the buffers, hold cells and clock tree that the flow
-adds. The minutes are the flow's own run time on the shared 8-core machine, most of it in
-detailed routing, and range from 20 to 114 a partition. ``flt_sel`` and ``inf_decode``
-ran beside simulation and CI runs, and their detailed routing took 80 and 77 minutes,
-with a peak of 16.6 GB for ``inf_decode``.
+Ten of the 19 partitions are laid out, and their figures are given in *Headwater-ORC*,
+section Results. Every one of them has every net routed and no routing violation at the
+end of detailed routing, and meets setup and hold at both corners. Cells and cell area
+include the buffers, hold cells and clock tree that the flow adds. The minutes are the
+flow's own run time on the shared 8-core machine, most of it in detailed routing, and
+range from 20 to 164 a partition. ``flt_sel`` and ``inf_decode`` ran beside simulation
+and CI runs, and their detailed routing took 80 and 77 minutes, with a peak of 16.6 GB for
+``inf_decode``.
 
 The tightest setup paths are the bitmap-reader handshake ``bmi_done`` of ``flt_sel``, an
 output against its 900 ps budget (+15.2 ps), and a table macro's read address in
 ``inf_decode`` (+46.1 ps).
 
-In ``inf_copy`` a write-data pin of a history macro misses hold at the BC corner by
-12.3 ps after routing, so ``make pnr`` fails. The hold repair ran before routing, on
-estimated wires, with a 10 ps margin. ``syn/config.mk`` now gives hw_inf_copy a 40 ps
-margin, and the partition has not been laid out again with it.
+In its first layout ``inf_copy`` missed hold at the BC corner by 12.3 ps on a write-data
+pin of a history macro after routing, because the hold repair ran before routing, on
+estimated wires, with a 10 ps margin. With the 40 ps margin that ``syn/config.mk`` now
+gives hw_inf_copy the partition meets hold at +14.9 ps. That layout ran with four threads
+beside another layout, a CI run and simulation, and its detailed routing needed 7,848,
+2,078, 2,137, 200 and 2 violations in its first iterations before it converged.
 
-``hdr_parse`` was laid out with an earlier revision of the settings: port budgets taken
-from the ideal clock edge, timing-driven global placement, and 20% utilization given on
-the command line. It has not been laid out again with the settings of the other
-partitions.
+``stg_ecc`` was laid out before the corrected-word count and its slot were given a reset,
+and has not been laid out again. ``hdr_parse`` was laid out with an earlier revision of
+the settings: port budgets taken from the ideal clock edge, timing-driven global
+placement, and 20% utilization given on the command line. It has not been laid out again
+with the settings of the other partitions.
 
 Partitions not laid out
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-The time ran out before the other eleven partitions: ``stg_page``, ``stg_oq``,
-``hdr_unpack``, ``dec_run``, ``dec_merge``, ``flt_compact``, ``flt_pack``,
-``job_rd_req``, ``job_rd_land``, ``job_table`` and ``job_wr``, and ``inf_copy`` again with
-its 40 ps hold margin. hw_job therefore has no laid-out partition. hw_flt has its
-predicate but not its compactor and packer, hw_stg lacks its page manager and order queue,
-hw_hdr its unpacker, and hw_dec its running sum and patch merge. In the
-full synthesis every path through these modules meets 3.0 ns at the slow corner, on data
-pins and without the port budget.
+The time ran out before nine partitions: ``stg_page``, ``stg_oq``, ``hdr_unpack``,
+``dec_run``, ``dec_merge``, ``flt_compact``, ``flt_pack``, ``job_rd_land`` and ``job_wr``.
+``job_rd_land`` was stopped in detailed routing at 12 GB, because beside the ``inf_copy``
+layout it left the machine without memory. hw_job has its job table and read requester
+laid out but not its landing buffer and writers. hw_flt has its predicate but not its
+compactor and packer, hw_stg lacks its page manager and order queue, hw_hdr its unpacker,
+and hw_dec its running sum and patch merge. In the full synthesis every path through
+these modules meets 3.0 ns at the slow corner, on data pins and without the port budget.
+``hw_flt_pack`` has since gained a second accumulator beat (+826.5 ps worst slack in a
+unit synthesis, ``make -C syn unit TOP=hw_flt_pack``).
 
 Gate level
 ----------
