@@ -334,8 +334,8 @@ In its first layout ``inf_copy`` missed hold at the BC corner by 12.3 ps on a wr
 pin of a history macro after routing, because the hold repair ran before routing, on
 estimated wires, with a 10 ps margin. With the 40 ps margin that ``syn/config.mk`` now
 gives hw_inf_copy the partition meets hold at +14.9 ps. That layout ran with four threads
-beside another layout, a CI run and simulation, and its detailed routing needed 7,848,
-2,078, 2,137, 200 and 2 violations in its first iterations before it converged.
+beside another layout, a CI run and simulation, and its detailed routing left 7,848,
+2,078, 2,137, 200 and 2 violations after its first five iterations before it converged.
 
 ``stg_ecc`` was laid out before the corrected-word count and its slot were given a reset,
 and has not been laid out again. ``hdr_parse`` was laid out with an earlier revision of
