@@ -317,7 +317,7 @@ an unrouted net.
 Results
 ~~~~~~~
 
-Ten of the 19 partitions are laid out, and their figures are given in *Headwater-ORC*,
+Eleven of the 19 partitions are laid out, and their figures are given in *Headwater-ORC*,
 section Results. Every one of them has every net routed and no routing violation at the
 end of detailed routing, and meets setup and hold at both corners. Cells and cell area
 include the buffers, hold cells and clock tree that the flow adds. The minutes are the
@@ -346,13 +346,13 @@ with the settings of the other partitions.
 Partitions not laid out
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-The time ran out before nine partitions: ``stg_page``, ``stg_oq``, ``hdr_unpack``,
-``dec_run``, ``dec_merge``, ``flt_compact``, ``flt_pack``, ``job_rd_land`` and ``job_wr``.
+The time ran out before eight partitions: ``stg_page``, ``stg_oq``, ``hdr_unpack``,
+``dec_merge``, ``flt_compact``, ``flt_pack``, ``job_rd_land`` and ``job_wr``.
 ``job_rd_land`` was stopped in detailed routing at 12 GB, because beside the ``inf_copy``
 layout it left the machine without memory. hw_job has its job table and read requester
 laid out but not its landing buffer and writers. hw_flt has its predicate but not its
 compactor and packer, hw_stg lacks its page manager and order queue, hw_hdr its unpacker,
-and hw_dec its running sum and patch merge. In the full synthesis every path through
+and hw_dec its patch merge. In the full synthesis every path through
 these modules meets 3.0 ns at the slow corner, on data pins and without the port budget.
 ``hw_flt_pack`` has since gained a second accumulator beat (+826.5 ps worst slack in a
 unit synthesis, ``make -C syn unit TOP=hw_flt_pack``).

@@ -130,7 +130,7 @@ The target of slack >= 0 at 3.0 ns is met.
 | total | 1,391,060 | 343 | +719.9 |
 
 Partitions laid out by `make -C syn pnr-<partition>`, the steps of `make pnr`. The target
-of slack >= 0 at 3.0 ns at both corners, with no routing violation, is met in all ten laid
+of slack >= 0 at 3.0 ns at both corners, with no routing violation, is met in all eleven laid
 out so far, of the 19 in `syn/Makefile`.
 
 | Partition | Cells | Cell area (um²) | Die (um²) | WC setup (ps) | WC hold (ps) | BC setup (ps) | BC hold (ps) | Minutes |
@@ -145,6 +145,7 @@ out so far, of the 19 in `syn/Makefile`.
 | `job_slots` | 12,217 | 1,473 | 5,563 | +972.0 | +82.3 | +1,098.9 | +37.0 | 65 |
 | `job_rd_req` | 6,566 | 868 | 2,121 | +205.4 | +98.2 | +743.2 | +47.0 | 20 |
 | `job_config` | 9,037 | 1,205 | 9,961 | +1,565.2 | +99.1 | +1,831.5 | +46.8 | 29 |
+| `dec_run` | 15,264 | 1,851 | 9,597 | +382.8 | +69.8 | +1,295.1 | +46.6 | 42 |
 
 Gate-level checks of `make gate` on the netlist above, and of
 `make -C dv/gate unit UNIT=<unit>` on one unit's own netlist of the present RTL:
@@ -164,7 +165,7 @@ Gate-level checks of `make gate` on the netlist above, and of
 Traces and full reasons are in *Headwater-ORC implementation* (Layout, Gate level),
 *Headwater-ORC microarchitecture* and *Verification plan* (Sign-off).
 
-- `make pnr` fails, because nine of the 19 partitions are not laid out: `stg_page`, `stg_oq`, `hdr_unpack`, `dec_run`, `dec_merge`, `flt_compact`, `flt_pack`, `job_rd_land` and `job_wr` (time ran out).
+- `make pnr` fails, because eight of the 19 partitions are not laid out: `stg_page`, `stg_oq`, `hdr_unpack`, `dec_merge`, `flt_compact`, `flt_pack`, `job_rd_land` and `job_wr` (time ran out).
 - `job_rd_land` was stopped in detailed routing at 12 GB, because beside another layout it left the machine without memory.
 - `stg_ecc` was laid out before its corrected-word count gained a reset, and not again.
 - `hdr_parse` was laid out with an earlier revision of the layout settings and not again.
