@@ -507,6 +507,18 @@ module hw_hdr_parse (
     end
   end
 
+  // The first value and its sign are reset: the command mux combines each bit of the first
+  // value with its own inverse, which a gate-level simulation from x cannot resolve.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      run_first_q <= {HW_VALUE_W{1'b0}};
+      run_sign_q  <= 1'b0;
+    end else if (head_take) begin
+      run_first_q <= (head_type == RUN_PATCHED) ? pb_magnitude : base_value;
+      run_sign_q  <= (head_type == RUN_PATCHED) && pb_sign;
+    end
+  end
+
   always @(posedge clk) begin
     if (head_take) begin
       run_soff_q <= win_head_soff;
@@ -522,8 +534,6 @@ module hw_hdr_parse (
       run_steps_q <= head_steps;
       run_step_bytes_q <= head_step_bytes;
       run_last_bytes_q <= head_last_bytes;
-      run_first_q <= (head_type == RUN_PATCHED) ? pb_magnitude : base_value;
-      run_sign_q <= (head_type == RUN_PATCHED) && pb_sign;
       run_width_q <= head_width;
       run_patch_width_q <= pb_patch_width;
       run_entry_code_q <= pb_entry_code;
