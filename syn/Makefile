@@ -68,7 +68,8 @@ pnr-%:
 	  CORE_UTILIZATION=$(call partition_field,$*,3) PARAMS="$(subst $(comma), ,$(call partition_field,$*,4))" do-finish
 	-$(PYTHON) pnr_report.py $(PNR_DIR)/$*
 
-# port paths of a unit synthesis, timed against the interface budget at the slow corner
+# port paths of a unit synthesis, timed against the interface budget at the slow corner, and
+# its worst register-to-register paths
 ports:
 	@test -n "$(TOP)" || { echo "usage: make ports TOP=<module>"; exit 1; }
 	TOP=$(TOP) RUN=$(BUILD_DIR)/$(TOP) PLATFORM_DIR=$(FLOW_HOME)/platforms/asap7 \

@@ -24,3 +24,6 @@ report_checks -path_delay max -from $ins -to [all_registers -data_pins] \
 puts "== register to port"
 report_checks -path_delay max -from [all_registers] -to $outs -group_path_count 100000 \
   -endpoint_path_count 1 -format end -digits 1
+puts "== register to register"
+report_checks -path_delay max -from [all_registers] -to [all_registers -data_pins] \
+  -group_path_count 10 -endpoint_path_count 1 -format end -digits 1
