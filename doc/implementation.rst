@@ -164,7 +164,8 @@ The budget is taken from the clock as it arrives at the partition's registers, w
 clock pin of one register as the reference. A port is therefore timed as if a flop of a
 neighbouring partition on the same balanced clock tree drove or took it. Before the clock
 tree is built that arrival is zero. ``make -C syn ports TOP=<module>`` reports the port
-paths of a unit synthesis against the budget at the slow corner.
+paths of a unit synthesis against the budget at the slow corner, and its worst
+register-to-register paths.
 
 Partitions
 ----------
@@ -354,8 +355,77 @@ laid out but not its landing buffer and writers. hw_flt has its predicate but no
 compactor and packer, hw_stg lacks its page manager and order queue, hw_hdr its unpacker,
 and hw_dec its patch merge. In the full synthesis every path through
 these modules meets 3.0 ns at the slow corner, on data pins and without the port budget.
-``hw_flt_pack`` has since gained a second accumulator beat (+826.5 ps worst slack in a
-unit synthesis, ``make -C syn unit TOP=hw_flt_pack``).
+
+Before their layout, hw_stg_oq, hw_hdr_unpack, hw_dec_merge (``META_W=146``),
+hw_flt_compact, hw_flt_pack and hw_job_wr were synthesized on their own with
+``make -C syn unit`` and timed with ``make -C syn ports`` at the slow corner, as were
+hw_hdr_parse and hw_stg_ecc, whose RTL has changed since their layout. Every path meets
+its budget, so no RTL was changed for these layouts. The tightest port path runs from
+``win_count`` through the header decode of hw_hdr_parse to ``win_consume`` (+494.7 ps),
+and the tightest register-to-register path ends at the state register of the bitmap
+buffer in hw_job_wr (+1,489.3 ps). The cell area of hw_job_wr includes its 22 fakeregfile
+macros.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Partition
+     - Cells
+     - Cell area (um²)
+     - Register to register (ps)
+     - Worst port path (ps)
+     - Port path
+   * - ``stg_oq``
+     - 27,745
+     - 3,792
+     - +2,290.7
+     - +733.6
+     - ``job_kill`` to ``oq_slot_busy_next``
+   * - ``hdr_unpack``
+     - 28,688
+     - 3,323
+     - +2,337.8
+     - +966.7
+     - ``job_kill`` to ``wr_en``
+   * - ``dec_merge``
+     - 25,745
+     - 2,968
+     - +2,822.1
+     - +678.1
+     - ``patch_shift_s2`` to the ``lane_data_s3`` register
+   * - ``flt_compact``
+     - 21,345
+     - 2,815
+     - +2,395.2
+     - +887.2
+     - ``job_kill`` to ``sl_ready``
+   * - ``flt_pack``
+     - 32,594
+     - 4,179
+     - +2,190.5
+     - +826.5
+     - ``job_kill`` to ``pk_ready``
+   * - ``job_wr``
+     - 33,304
+     - 7,874
+     - +1,489.3
+     - +717.8
+     - ``job_kill`` to ``rec_ready``
+   * - ``hdr_parse``
+     - 4,933
+     - 588
+     - +2,203.7
+     - +494.7
+     - ``win_count`` to ``win_consume``
+   * - ``stg_ecc``
+     - 14,962
+     - 2,259
+     - +2,335.2
+     - +1,482.4
+     - the ``ecc_pending_q`` register to ``ecc_slot_busy_next``
+
+Every worst port path except those of ``dec_merge`` and ``stg_ecc`` runs from an input to
+an output through logic, within the 1,200 ps that the two budgets leave.
 
 Gate level
 ----------
