@@ -6,7 +6,10 @@ The block is verified at the top level against one transaction-level reference m
 descriptor and the memory image and returns the expected record, output bytes, bitmap
 bytes and the windows the job may write. Streams come from the project's own RLEv2 encoder,
 which chooses each run type on purpose, and its original integers are the expected values.
-Python zlib (wbits -15) is the Deflate reference.
+Python zlib (wbits -15) is the Deflate reference. The model's RLEv2 decoder is also checked
+against runs entered byte by byte from the ORC specification's layout, with values worked out
+by hand (``dv/model/tests/test_rlev2_spec.py``), so that an error shared by encoder and decoder
+cannot hide.
 
 The top-level testbench (``dv/tb``) runs cocotb on Verilator with assertions on and random
 initial state. The memory port is a cocotbext-axi based memory model with settable read
@@ -231,6 +234,30 @@ Test plan
    * - Edge aborts (``test_edge_abort_after_all``)
      - abort-all with four jobs fetched and two queued, then an abort of a slot handed over
        after it and waiting for ``ENABLE``, which is retired aborted while the next runs
+   * - Run limits (``test_rle_limits_values``)
+     - 64-bit values at the signed and unsigned limits in every run type, deltas that wrap
+       through 2^64, eight-byte sign-magnitude bases at their extremes, patched runs at the
+       limits of the 8-, 16- and 32-bit outputs, direct runs of 37 and 512 values at every width
+       code and at the codes that fit each output width
+   * - Run limits (``test_rle_limits_run_counts``)
+     - direct, delta, fixed-delta and patched runs of 1, 2, 15 to 17, 31 to 33, 255 to 257, 496,
+       497, 511 and 512 values, patched at the first, middle and last index, and short repeats of
+       3 to 10 values
+   * - Run limits (``test_rle_limits_beat_edges``)
+     - runs of every type that end on a 64-byte beat, one byte past it or one byte short of it,
+       or start on a beat's last byte, read with codec none from 0, 1 and 63 bytes into a memory
+       beat, from stored chunks that end with a run, one byte past it or one byte short of it, and
+       from compressed chunks that end with a run
+   * - Run limits (``test_rle_limits_mixed``)
+     - about 2,600 values at each output width in short repeats and runs of one to five values,
+       between delta and patched runs of 512 values
+   * - Run limits (``test_rle_limits_patched_tail``)
+     - runs of 16 to 512 values patched on every lane of the last lane group, on the last value
+       alone, on both sides of the last group's first index, and with 31 entries that end in the
+       last group, for entries of 9 to 64 bits and patches that pass bit 63
+   * - Run limits (``test_rle_limits_predicate``)
+     - bounds equal to the lowest and highest value of each output width, crossed bounds, and
+       64-bit bounds that signed and unsigned jobs read differently, with the bitmap written
    * - Later releases
      - patched base with fillers, non-increasing patch indices and 35- to 40-bit patch
        entries at 32-bit output; the filter modes with operators at the bounds, chained

@@ -1,0 +1,502 @@
+import cocotb
+from orcmodel import Mode, Op, chunks, rlev2
+
+import orc_env as orc
+from orc_env import CODEC_ZLIB
+from orc_mem import BEAT_BYTES
+from orc_stim import bounds
+
+MASK64 = rlev2.MASK64
+SIGN64 = rlev2.SIGN64
+WIDTHS = (8, 16, 32, 64)
+LANES = 16
+
+
+def kind_of(signed):
+    return "signed" if signed else "unsigned"
+
+
+def check_done(env, jobs):
+    # every stream here is legal, so the model must finish each job and write exactly the values given
+    # with it: the encoder's values, or the rows that the test selects from them
+    for job, values in jobs:
+        expected = job.expected
+        assert expected.status == orc.STATUS_DONE, f"model gives {expected.outcomes} for '{job.label}'"
+        width = 8 << job.fields["width"]
+        packed = b"".join((value & ((1 << width) - 1)).to_bytes(width // 8, "little") for value in values)
+        assert expected.output == packed, f"model output of '{job.label}' is not the values the test expects"
+        env.check(job)
+
+
+def patch_entries(patches, patch_width, gap_width=8):
+    # (index, patch) pairs in index order; gaps past 255 take fillers, so patches must not be 0
+    entries = []
+    previous = 0
+    for index, patch in patches:
+        gap = index - previous
+        while gap > 255:
+            entries.append(255 << patch_width)
+            gap -= 255
+        assert 0 < patch < 1 << patch_width and gap < 1 << gap_width
+        entries.append(gap << patch_width | patch)
+        previous = index
+    return entries
+
+
+def patched_values(width, base, data, patch_width, patches):
+    # the values as the specification defines them, for comparison with the model
+    words = list(data)
+    for index, patch in patches:
+        words[index] |= patch << width
+    return [(base + word) & MASK64 for word in words]
+
+
+def padding(length, signed):
+    # short repeats of one and two value bytes that fill exactly length bytes (0 or at least 2)
+    encoder = rlev2.Encoder(signed)
+    while length:
+        if length % 2:
+            encoder.short_repeat(0x1234, 3, size=2)
+            length -= 3
+        else:
+            encoder.short_repeat(length & 0x3F, 3 + length % 8, size=1)
+            length -= 2
+    return bytes(encoder.data), list(encoder.values)
+
+
+# 64-bit limits in every run type
+def limit_runs(signed):
+    encoder = rlev2.Encoder(signed)
+    if signed:
+        limits = [-SIGN64, -SIGN64 + 1, -1, 0, 1, SIGN64 - 2, SIGN64 - 1]
+    else:
+        limits = [0, 1, SIGN64 - 1, SIGN64, MASK64 - 1, MASK64]
+    low, high = limits[0], limits[-1]
+    view = rlev2.to_signed if signed else (lambda word: word & MASK64)
+
+    for value in limits:
+        encoder.short_repeat(value, 3)
+        encoder.short_repeat(value, 10, size=8)
+    encoder.direct(limits)
+    encoder.direct([high])
+    encoder.direct([low])
+    encoder.direct((limits * 86)[:512])
+
+    # deltas that wrap through 2^64, at the largest steps and delta bases
+    encoder.delta([view(high - 1 + index) for index in range(6)])
+    encoder.delta([view(low + 1 - index) for index in range(6)])
+    encoder.delta([low, high])
+    encoder.delta([high, low, high, low])
+    encoder.delta([view(low + SIGN64 - 1), low])
+    encoder.delta([view(SIGN64), 0, view(MASK64)])
+    encoder.delta([view(step * (SIGN64 - 1)) for step in range(512)], width=0)
+
+    # patched runs at both ends, with a 64-bit patch on a narrow width
+    spread = [view(low + 1 + index % 7) for index in range(40)] + [high]
+    encoder.patched_base(spread, width=8)
+    spread = [view(high - index % 5) for index in range(30)] + [view(high - (1 << 62))]
+    encoder.patched_base(spread, width=8)
+    return encoder
+
+
+# direct runs at every width code
+def direct_codes(rng, signed, count):
+    encoder = rlev2.Encoder(signed)
+    for width in rlev2.WIDTHS:
+        top = (1 << width) - 1
+        pattern = int("01" * 32, 2) & top
+        codes = [top, 0, pattern, top ^ pattern, 1, top - 1]
+        codes += [rng.getrandbits(width) for _ in range(count - len(codes))]
+        values = [rlev2.unzigzag(code) if signed else code for code in codes[:count]]
+        encoder.direct(values, width=width)
+    return encoder
+
+
+def narrow_direct_codes(rng, signed, output_width):
+    # the widest values each output width can hold, at every width code that fits it
+    encoder = rlev2.Encoder(signed)
+    for width in rlev2.WIDTHS:
+        if width > output_width:
+            break
+        top = (1 << width) - 1
+        codes = [top, rng.getrandbits(width), 0] + [rng.getrandbits(width) for _ in range(2 + width % 13)]
+        encoder.direct([rlev2.unzigzag(code) if signed else code for code in codes], width=width)
+    return encoder
+
+
+@cocotb.test(timeout_time=5, timeout_unit="ms")
+async def test_rle_limits_values(dut):
+    env = await orc.make_env(dut, "test_rle_limits_values")
+    rng = env.rng
+    jobs = []
+    for signed in (False, True):
+        encoder = limit_runs(signed)
+        jobs.append((env.job(bytes(encoder.data), len(encoder.values), signed=signed,
+                             label=f"64-bit limits {kind_of(signed)}"), list(encoder.values)))
+
+        # patched runs built field by field at the sign-magnitude extremes of an eight-byte base
+        for base in (SIGN64 - 1, -(SIGN64 - 1)):
+            data = [MASK64, 0, SIGN64, SIGN64 - 1] + [rng.getrandbits(64) for _ in range(28)]
+            run = rlev2.patched_base_run(64, base, data, 1, 1, [], base_bytes=8)
+            values = [(base + word) & MASK64 for word in data]
+            values = [rlev2.to_signed(word) for word in values] if signed else values
+            job = env.job(run, len(data), signed=signed, label=f"base {base} {kind_of(signed)}")
+            jobs.append((job, values))
+
+        # the limits of each narrower output width through a patched run
+        for width in WIDTHS[:-1]:
+            low, high = bounds(width, signed)
+            spread = [low + index % 5 for index in range(40)]
+            spread[37] = high
+            encoder = rlev2.Encoder(signed)
+            encoder.patched_base(spread, width=4)
+            encoder.direct([low, high])
+            jobs.append((env.job(bytes(encoder.data), len(encoder.values), width=width, signed=signed,
+                                 label=f"patched limits w{width} {kind_of(signed)}"), list(encoder.values)))
+
+        # every direct width code, then the codes that fit each output width
+        encoder = direct_codes(rng, signed, 37)
+        jobs.append((env.job(bytes(encoder.data), len(encoder.values), signed=signed,
+                             label=f"every width code x37 {kind_of(signed)}"), list(encoder.values)))
+        encoder = direct_codes(rng, signed, 512)
+        jobs.append((env.job(bytes(encoder.data), len(encoder.values), signed=signed,
+                             label=f"every width code x512 {kind_of(signed)}"), list(encoder.values)))
+        for width in WIDTHS[:-1]:
+            encoder = narrow_direct_codes(rng, signed, width)
+            jobs.append((env.job(bytes(encoder.data), len(encoder.values), width=width, signed=signed,
+                                 label=f"width codes to w{width} {kind_of(signed)}"), list(encoder.values)))
+    await env.run([job for job, _ in jobs], check=False)
+    check_done(env, jobs)
+    await env.finish()
+
+
+# runs of 1 to 512 values around the lane groups
+COUNTS = (1, 2, 15, 16, 17, 31, 32, 33, 255, 256, 257, 496, 497, 511, 512)
+
+
+def count_runs(rng, signed):
+    encoder = rlev2.Encoder(signed)
+    low, high = (-(1 << 40), 1 << 40) if signed else (0, 1 << 41)
+    runs = bytearray()
+    for count in COUNTS:
+        encoder.direct([rng.randint(low, high) for _ in range(count)])
+        start = rng.randint(low, high)
+        values = [start]
+        direction = rng.choice((1, -1))
+        for _ in range(count - 1):
+            values.append(values[-1] + direction * rng.getrandbits(rng.choice((3, 9, 20))))
+        encoder.delta(values)
+        step = rng.randint(-(1 << 30), 1 << 30)
+        encoder.delta([start + step * index for index in range(count)], width=0)
+    for count in range(3, 11):
+        encoder.short_repeat(rng.randint(low, high), count)
+    runs += encoder.data
+    values = [value if signed else value & MASK64 for value in encoder.values]
+
+    # patched runs patched at the first, middle and last index
+    for count in COUNTS:
+        data = [rng.getrandbits(6) for _ in range(count)]
+        patches = [(index, rng.getrandbits(20) | 1) for index in sorted({0, count // 2, count - 1})]
+        base = rng.randint(-(1 << 40), 1 << 40)
+        runs += rlev2.patched_base_run(6, base, data, 20, 8, patch_entries(patches, 20))
+        words = patched_values(6, base, data, 20, patches)
+        values += [rlev2.to_signed(word) for word in words] if signed else words
+    return bytes(runs), values
+
+
+@cocotb.test(timeout_time=5, timeout_unit="ms")
+async def test_rle_limits_run_counts(dut):
+    env = await orc.make_env(dut, "test_rle_limits_run_counts")
+    jobs = []
+    for signed in (False, True):
+        stream, values = count_runs(env.rng, signed)
+        jobs.append((env.job(stream, len(values), signed=signed, label=f"run counts {kind_of(signed)}"), values))
+    await env.run([job for job, _ in jobs], check=False)
+    check_done(env, jobs)
+    await env.finish()
+
+
+# runs that end on, one past and one short of a beat or a chunk end
+def edge_samples(rng, signed):
+    samples = []
+
+    def sample(build):
+        encoder = rlev2.Encoder(signed)
+        build(encoder)
+        samples.append((bytes(encoder.data), list(encoder.values)))
+
+    top = SIGN64 - 1 if signed else MASK64
+    sample(lambda encoder: encoder.short_repeat(top, 10))
+    sample(lambda encoder: encoder.short_repeat(1, 3))
+    sample(lambda encoder: encoder.direct([top, 0, top]))
+    sample(lambda encoder: encoder.direct([-rng.getrandbits(1) if signed else rng.getrandbits(1)
+                                           for _ in range(512)], width=1))
+    sample(lambda encoder: encoder.direct([rng.getrandbits(20) for _ in range(40)], width=24))
+    sample(lambda encoder: encoder.delta([-SIGN64, 0, -SIGN64] if signed else [SIGN64, 0, SIGN64], width=0))
+    sample(lambda encoder: encoder.delta(sorted(rng.getrandbits(12) for _ in range(512))))
+    sample(lambda encoder: encoder.delta([7]))
+    for count, widest in ((100, 56), (512, 56), (33, 24)):
+        data = [rng.getrandbits(8) for _ in range(count)]
+        patches = [(index, rng.getrandbits(widest) | 1) for index in sorted({3, count // 3, count - 1})]
+        run = rlev2.patched_base_run(8, -5, data, widest, 8, patch_entries(patches, widest))
+        words = patched_values(8, -5, data, widest, patches)
+        samples.append((run, [rlev2.to_signed(word) for word in words] if signed else words))
+    return samples
+
+
+def edge_placements(samples):
+    # each sample ends on a beat end, one byte past it and one byte short of it, and starts on a
+    # beat's last byte
+    return [(run, run_values, target) for run, run_values in samples
+            for target in (0, 1, BEAT_BYTES - 1, BEAT_BYTES - 1 + len(run))]
+
+
+def placed_stream(placements, signed):
+    # each run ends at its target offset modulo 64, after padding of at least two bytes
+    data = bytearray()
+    values = []
+    ends = []
+    for run, run_values, target in placements:
+        length = (target - len(data) - len(run)) % BEAT_BYTES
+        if length < 2:
+            length += BEAT_BYTES
+        pad, pad_values = padding(length, signed)
+        data += pad + run
+        values += pad_values + run_values
+        ends.append(len(data))
+    return bytes(data), values, ends
+
+
+@cocotb.test(timeout_time=5, timeout_unit="ms")
+async def test_rle_limits_beat_edges(dut):
+    env = await orc.make_env(dut, "test_rle_limits_beat_edges")
+    rng = env.rng
+    jobs = []
+    for signed in (False, True):
+        kind = kind_of(signed)
+        data, values, ends = placed_stream(edge_placements(edge_samples(rng, signed)), signed)
+        count = len(values)
+
+        # codec none, the stream on and off the memory beats
+        for offset in (0, 1, BEAT_BYTES - 1):
+            address = env.allocate(len(data) + 2 * BEAT_BYTES, align=BEAT_BYTES) + offset
+            jobs.append((env.job(data, count, signed=signed, stream_addr=address,
+                                 label=f"beat edges {kind}, stream at +{offset}"), values))
+
+        # stored and compressed chunks that end with a run, one byte past it and one byte short
+        for shift in (0, 1, -1):
+            cuts = sorted({end + shift for end in ends if 0 < end + shift < len(data)})
+            stream = chunks.frame_stored(data, [high - low for low, high in zip([0] + cuts, cuts + [len(data)])])
+            jobs.append((env.job(stream, count, signed=signed, codec=CODEC_ZLIB,
+                                 label=f"stored chunks at run ends {shift:+d} {kind}"), values))
+        cuts = sorted({end for end in ends[::3] if end < len(data)})
+        plan = [(high - low, chunks.ZLIB) for low, high in zip([0] + cuts, cuts + [len(data)])]
+        jobs.append((env.job(chunks.frame(data, plan), count, signed=signed, codec=CODEC_ZLIB,
+                             label=f"compressed chunks at run ends {kind}"), values))
+    await env.run([job for job, _ in jobs], check=False)
+    check_done(env, jobs)
+    await env.finish()
+
+
+# patch lists and ten-byte varints that start on every byte of a beat
+def offset_placements(rng, signed):
+    placements = []
+    for offset in range(BEAT_BYTES):
+        for patch_width in (56, 32):
+            data = [rng.getrandbits(8) for _ in range(40)]
+            patches = [(index, rng.getrandbits(patch_width) | 1) for index in sorted(rng.sample(range(40), 31))]
+            base = rng.randint(-1000, 1000)
+            run = rlev2.patched_base_run(8, base, data, patch_width, 8, patch_entries(patches, patch_width))
+            words = patched_values(8, base, data, patch_width, patches)
+            words = [rlev2.to_signed(word) for word in words] if signed else words
+            placements.append((run, words, offset + 31 * (patch_width + 8) // 8))
+
+        # a base and a delta base of at least 2^62 in magnitude take ten varint bytes each
+        first = (-SIGN64 if signed else SIGN64) + rng.getrandbits(20)
+        step = (1 << 62) + rng.getrandbits(20)
+        direction = 1 if signed else -1
+        sequence = [first, first + direction * step]
+        for _ in range(rng.randint(1, 30)):
+            sequence.append(sequence[-1] + direction * rng.getrandbits(7))
+        encoder = rlev2.Encoder(signed)
+        encoder.delta(sequence)
+        placements.append((bytes(encoder.data), sequence, offset - 2 + len(encoder.data)))
+    return placements
+
+
+@cocotb.test(timeout_time=5, timeout_unit="ms")
+async def test_rle_limits_offsets(dut):
+    env = await orc.make_env(dut, "test_rle_limits_offsets")
+    jobs = []
+    for signed in (False, True):
+        data, values, _ = placed_stream(offset_placements(env.rng, signed), signed)
+        jobs.append((env.job(data, len(values), signed=signed, label=f"list and varint offsets {kind_of(signed)}"),
+                     values))
+    await env.run([job for job, _ in jobs], check=False)
+    check_done(env, jobs)
+    await env.finish()
+
+
+# long mixes of short runs with long delta and patched runs
+def mixed_runs(rng, signed, width, total):
+    low, high = bounds(width, signed)
+    data_width, patch_width = {8: (1, 4), 16: (3, 8), 32: (7, 20), 64: (15, 40)}[width]
+    runs = bytearray()
+    values = []
+
+    def clamp(value):
+        return max(low, min(high, value))
+
+    def emit(build):
+        encoder = rlev2.Encoder(signed)
+        build(encoder)
+        runs.extend(encoder.data)
+        values.extend(encoder.values)
+
+    def patched(count, spread):
+        base = rng.randint(low // 2, 0)
+        data = [rng.getrandbits(data_width) for _ in range(count)]
+        patches = [(index, rng.getrandbits(patch_width) | 1) for index in sorted(rng.sample(range(count), spread))]
+        runs.extend(rlev2.patched_base_run(data_width, base, data, patch_width, 8,
+                                           patch_entries(patches, patch_width)))
+        words = patched_values(data_width, base, data, patch_width, patches)
+        values.extend(rlev2.to_signed(word) if signed else word for word in words)
+
+    while len(values) < total:
+        for _ in range(rng.randint(20, 60)):
+            shape = rng.randrange(5)
+            if shape == 0:
+                emit(lambda encoder: encoder.short_repeat(rng.randint(low, high), rng.randint(3, 10)))
+            elif shape == 1:
+                emit(lambda encoder: encoder.direct([rng.randint(low, high) for _ in range(rng.randint(1, 3))]))
+            elif shape == 2:
+                start = rng.randint(low, high)
+                emit(lambda encoder: encoder.delta([start, clamp(start + rng.randint(-9, 9))][:rng.randint(1, 2)]))
+            elif shape == 3:
+                start = rng.randint(low // 2, high // 2)
+                emit(lambda encoder: encoder.delta([start + index for index in range(rng.randint(3, 5))]))
+            else:
+                patched(rng.randint(1, 4), 1)
+        if rng.random() < 0.5:
+            start = rng.randint(low // 2, high // 2)
+            step_bits = max(1, width // 2 - 10)
+            sequence = [start]
+            for _ in range(511):
+                sequence.append(clamp(sequence[-1] + rng.getrandbits(step_bits)))
+            emit(lambda encoder: encoder.delta(sequence))
+        else:
+            patched(512, rng.randint(1, 20))
+    return bytes(runs), values
+
+
+@cocotb.test(timeout_time=5, timeout_unit="ms")
+async def test_rle_limits_mixed(dut):
+    env = await orc.make_env(dut, "test_rle_limits_mixed")
+    jobs = []
+    for width, signed in ((64, True), (32, False), (16, True), (8, False)):
+        data, values = mixed_runs(env.rng, signed, width, 2500)
+        jobs.append((env.job(data, len(values), width=width, signed=signed,
+                             label=f"mixed runs w{width} {kind_of(signed)}"), values))
+    await env.run([job for job, _ in jobs], check=False)
+    check_done(env, jobs)
+    await env.finish()
+
+
+# patches in the last lane group of a run
+TAIL_COUNTS = (16, 17, 32, 33, 257, 497, 511, 512)
+# data width and patch width: entries of up to 40 bits and above, patches that pass bit 63
+TAIL_WIDTHS = ((8, 32), (8, 56), (16, 48), (2, 24), (40, 24), (48, 24), (1, 1))
+
+
+def tail_patch_sets(rng, count, patch_width):
+    last = (count - 1) // LANES * LANES
+
+    def patch():
+        return rng.getrandbits(patch_width) | 1
+
+    sets = [
+        [(index, patch()) for index in range(last, count)],
+        [(count - 1, patch())],
+        sorted({(index, patch()) for index in {max(last - 1, 0), last, count - 1}}),
+    ]
+
+    # a full list of 31 entries whose tail fills the last group
+    indices = sorted(set(range(LANES - 1, last, LANES)) | set(range(last, count)))
+    while len(patch_entries([(index, 1) for index in indices], patch_width)) > 31:
+        indices.pop(0)
+    sets.append([(index, patch()) for index in indices])
+    return sets
+
+
+def tail_runs(rng, data_width, patch_width, signed):
+    runs = bytearray()
+    values = []
+    for count in TAIL_COUNTS:
+        for patches in tail_patch_sets(rng, count, patch_width):
+            base = rng.choice((0, -1, SIGN64 - 1, -(SIGN64 - 1), rng.randint(-1000, 1000)))
+            data = [rng.getrandbits(data_width) for _ in range(count)]
+            runs += rlev2.patched_base_run(data_width, base, data, patch_width, 8,
+                                           patch_entries(patches, patch_width))
+            words = patched_values(data_width, base, data, patch_width, patches)
+            values += [rlev2.to_signed(word) for word in words] if signed else words
+    return bytes(runs), values
+
+
+@cocotb.test(timeout_time=5, timeout_unit="ms")
+async def test_rle_limits_patched_tail(dut):
+    env = await orc.make_env(dut, "test_rle_limits_patched_tail")
+    jobs = []
+    for number, (data_width, patch_width) in enumerate(TAIL_WIDTHS):
+        signed = bool(number % 2)
+        data, values = tail_runs(env.rng, data_width, patch_width, signed)
+        jobs.append((env.job(data, len(values), signed=signed,
+                             label=f"last-group patches, data {data_width} patch {patch_width} {kind_of(signed)}"),
+                     values))
+    await env.run([job for job, _ in jobs], check=False)
+    check_done(env, jobs)
+    await env.finish()
+
+
+# the predicate at the bounds of every output width
+def selected(signed, op, value, bound):
+    view = rlev2.to_signed if signed else (lambda word: word & MASK64)
+    value, bound = view(value), view(bound)
+    return {Op.LT: value < bound, Op.LE: value <= bound, Op.GT: value > bound, Op.GE: value >= bound,
+            Op.EQ: value == bound, Op.NE: value != bound}[op]
+
+
+@cocotb.test(timeout_time=5, timeout_unit="ms")
+async def test_rle_limits_predicate(dut):
+    env = await orc.make_env(dut, "test_rle_limits_predicate")
+    assert env.flt_enable and orc.FILTER_BUILT, "the predicate tests need a build with the filter"
+    rng = env.rng
+    jobs = []
+    for width in WIDTHS:
+        for signed in (False, True):
+            kind = kind_of(signed)
+            low, high = bounds(width, signed)
+            mask = (1 << width) - 1
+            encoder = rlev2.Encoder(signed)
+            encoder.direct([low, low + 1, 0, 1, high - 1, high] + [rng.randint(low, high) for _ in range(20)])
+            encoder.short_repeat(low, 3)
+            encoder.short_repeat(high, 10)
+            encoder.delta([low, high])
+            encoder.delta([high, high - 1, high - 2], width=0)
+            values = list(encoder.values)
+
+            # bounds at the limits, crossed, and as the other signedness reads them
+            cases = [(Op.GE, low, Op.LE, high), (Op.GT, low, Op.LT, high), (Op.EQ, low, Op.LE, high),
+                     (Op.GE, low, Op.EQ, high), (Op.LE, low, Op.GE, low), (Op.GE, high, Op.LE, high),
+                     (Op.GE, high, Op.LE, low), (Op.GT, high, Op.LT, low), (Op.NE, low, Op.NE, high),
+                     (Op.GE, low & mask, Op.LE, high), (Op.LE, MASK64, Op.GE, SIGN64),
+                     (Op.LT, SIGN64, Op.GT, MASK64), (Op.GE, -1, Op.NE, high + 1)]
+            for op_a, bound_a, op_b, bound_b in cases:
+                job = env.job(bytes(encoder.data), len(values), width=width, signed=signed, mode=Mode.PRED,
+                              op_a=op_a, bound_a=bound_a, op_b=op_b, bound_b=bound_b, bmo_enable=True,
+                              label=f"w{width} {kind} {op_a.name} {bound_a:#x} {op_b.name} {bound_b:#x}")
+                rows = [value for value in values
+                        if selected(signed, op_a, value, bound_a) and selected(signed, op_b, value, bound_b)]
+                jobs.append((job, rows))
+    await env.run([job for job, _ in jobs], check=False)
+    check_done(env, jobs)
+    await env.finish()
