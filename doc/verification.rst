@@ -236,9 +236,10 @@ Test plan
        after it and waiting for ``ENABLE``, which is retired aborted while the next runs
    * - Run limits (``test_rle_limits_values``)
      - 64-bit values at the signed and unsigned limits in every run type, deltas that wrap
-       through 2^64, eight-byte sign-magnitude bases at their extremes, patched runs at the
-       limits of the 8-, 16- and 32-bit outputs, direct runs of 37 and 512 values at every width
-       code and at the codes that fit each output width
+       through 2^64, a delta base of 0 under rising and wrapping deltas, sign-magnitude bases of
+       1 to 8 bytes at their extremes and with the sign bit over a zero magnitude, patched runs
+       at the limits of the 8-, 16- and 32-bit outputs, direct runs of 37 and 512 values at every
+       width code and at the codes that fit each output width
    * - Run limits (``test_rle_limits_run_counts``)
      - direct, delta, fixed-delta and patched runs of 1, 2, 15 to 17, 31 to 33, 255 to 257, 496,
        497, 511 and 512 values, patched at the first, middle and last index, and short repeats of
@@ -249,8 +250,15 @@ Test plan
        beat, from stored chunks that end with a run, one byte past it or one byte short of it, and
        from compressed chunks that end with a run
    * - Run limits (``test_rle_limits_mixed``)
-     - about 2,600 values at each output width in short repeats and runs of one to five values,
+     - about 8,000 values at each output width in short repeats and runs of one to five values,
        between delta and patched runs of 512 values
+   * - Run limits (``test_rle_limits_offsets``)
+     - patch lists of 31 entries of 40 and 64 bits and delta runs with ten-byte base and
+       delta-base varints, starting on every byte of a 64-byte beat, then the same streams under
+       random read latency, interleaved read data and stalls on every channel
+   * - Run limits (``test_rle_limits_patch_widths``)
+     - patched runs at every patch width code with every gap width whose entry fits 64 bits,
+       data widths drawn from every width code
    * - Run limits (``test_rle_limits_patched_tail``)
      - runs of 16 to 512 values patched on every lane of the last lane group, on the last value
        alone, on both sides of the last group's first index, and with 31 entries that end in the

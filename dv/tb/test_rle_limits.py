@@ -91,6 +91,10 @@ def limit_runs(signed):
     encoder.delta([view(SIGN64), 0, view(MASK64)])
     encoder.delta([view(step * (SIGN64 - 1)) for step in range(512)], width=0)
 
+    # a delta base of 0 makes every packed delta a rise, also one that wraps
+    encoder.delta([high, high, view(high + 1), view(high + 100)])
+    encoder.delta([low, low, view(low - 1)])
+
     # patched runs at both ends, with a 64-bit patch on a narrow width
     spread = [view(low + 1 + index % 7) for index in range(40)] + [high]
     encoder.patched_base(spread, width=8)
@@ -142,6 +146,24 @@ async def test_rle_limits_values(dut):
             values = [rlev2.to_signed(word) for word in values] if signed else values
             job = env.job(run, len(data), signed=signed, label=f"base {base} {kind_of(signed)}")
             jobs.append((job, values))
+
+        # every base byte count at its extremes, with a sign bit over a zero magnitude as well
+        runs = bytearray()
+        values = []
+        for size in range(1, 9):
+            largest = (1 << (8 * size - 1)) - 1
+            for base in (largest, -largest, 1, -1, None):
+                data = [rng.getrandbits(8) for _ in range(20)]
+                patches = [(rng.randrange(20), rng.getrandbits(12) | 1)]
+                run = bytearray(rlev2.patched_base_run(8, base or 0, data, 12, 5, patch_entries(patches, 12, 5),
+                                                       base_bytes=size))
+                if base is None:
+                    run[4] |= 0x80
+                runs += run
+                words = patched_values(8, base or 0, data, 12, patches)
+                values += [rlev2.to_signed(word) for word in words] if signed else words
+        jobs.append((env.job(bytes(runs), len(values), signed=signed, label=f"base bytes 1 to 8 {kind_of(signed)}"),
+                     values))
 
         # the limits of each narrower output width through a patched run
         for width in WIDTHS[:-1]:
@@ -334,6 +356,15 @@ async def test_rle_limits_offsets(dut):
                      values))
     await env.run([job for job, _ in jobs], check=False)
     check_done(env, jobs)
+
+    # the same streams again with the read data arriving in bursts and gaps
+    env.mem.set_latency(read=40, read_jitter=120, write=40, write_jitter=200)
+    env.mem.set_stall(ar=0.3, r=0.3, aw=0.3, w=0.3, b=0.3)
+    env.mem.read_interleave = True
+    again = [(env.job(job.stream, job.fields["count"], signed=job.fields["signed"], label=f"{job.label}, stalled"),
+              values) for job, values in jobs]
+    await env.run([job for job, _ in again], check=False)
+    check_done(env, again)
     await env.finish()
 
 
@@ -394,7 +425,7 @@ async def test_rle_limits_mixed(dut):
     env = await orc.make_env(dut, "test_rle_limits_mixed")
     jobs = []
     for width, signed in ((64, True), (32, False), (16, True), (8, False)):
-        data, values = mixed_runs(env.rng, signed, width, 2500)
+        data, values = mixed_runs(env.rng, signed, width, 8000)
         jobs.append((env.job(data, len(values), width=width, signed=signed,
                              label=f"mixed runs w{width} {kind_of(signed)}"), values))
     await env.run([job for job, _ in jobs], check=False)
@@ -451,6 +482,45 @@ async def test_rle_limits_patched_tail(dut):
         data, values = tail_runs(env.rng, data_width, patch_width, signed)
         jobs.append((env.job(data, len(values), signed=signed,
                              label=f"last-group patches, data {data_width} patch {patch_width} {kind_of(signed)}"),
+                     values))
+    await env.run([job for job, _ in jobs], check=False)
+    check_done(env, jobs)
+    await env.finish()
+
+
+# every patch width code against every gap width
+def patch_width_runs(rng, signed):
+    runs = bytearray()
+    values = []
+    number = 0
+    for patch_width in rlev2.WIDTHS:
+        for gap_width in range(1, 9):
+            if patch_width + gap_width > 64:
+                continue
+            data_width = rlev2.WIDTHS[number * 7 % len(rlev2.WIDTHS)]
+            number += 1
+            count = rng.randint(2, 40)
+            index = rng.randrange(min(count, 1 << gap_width))
+            patches = []
+            while index < count and len(patches) < 31:
+                patches.append((index, rng.randint(1, (1 << patch_width) - 1)))
+                index += rng.randint(1, (1 << gap_width) - 1 if gap_width < 8 else 254)
+            base = rng.randint(-(1 << 20), 1 << 20)
+            data = [rng.getrandbits(data_width) for _ in range(count)]
+            runs += rlev2.patched_base_run(data_width, base, data, patch_width, gap_width,
+                                           patch_entries(patches, patch_width, gap_width))
+            words = patched_values(data_width, base, data, patch_width, patches)
+            values += [rlev2.to_signed(word) for word in words] if signed else words
+    return bytes(runs), values
+
+
+@cocotb.test(timeout_time=5, timeout_unit="ms")
+async def test_rle_limits_patch_widths(dut):
+    env = await orc.make_env(dut, "test_rle_limits_patch_widths")
+    jobs = []
+    for signed in (False, True):
+        data, values = patch_width_runs(env.rng, signed)
+        jobs.append((env.job(data, len(values), signed=signed, label=f"patch and gap widths {kind_of(signed)}"),
                      values))
     await env.run([job for job, _ in jobs], check=False)
     check_done(env, jobs)
