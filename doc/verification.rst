@@ -261,8 +261,13 @@ Test plan
        data widths drawn from every width code
    * - Run limits (``test_rle_limits_patched_tail``)
      - runs of 16 to 512 values patched on every lane of the last lane group, on the last value
-       alone, on both sides of the last group's first index, and with 31 entries that end in the
-       last group, for entries of 9 to 64 bits and patches that pass bit 63
+       alone, on both sides of the last group's first index, at gaps of exactly 255 written as
+       patches and as fillers followed by a gap of 0, and with 31 entries that end in the last
+       group, for entries of 9 to 64 bits and patches that pass bit 63
+   * - Run limits (``test_rle_limits_edge_faults``)
+     - each run of ``test_rle_limits_beat_edges`` alone behind its padding at 16-bit output, so
+       that a value too wide ends the job with ``DEC_WIDTH`` at a run header on or next to a
+       beat edge, with codec none and as the first run of a stored chunk
    * - Run limits (``test_rle_limits_predicate``)
      - bounds equal to the lowest and highest value of each output width, crossed bounds, and
        64-bit bounds that signed and unsigned jobs read differently, with the bitmap written

@@ -1,5 +1,5 @@
 import cocotb
-from orcmodel import Mode, Op, chunks, rlev2
+from orcmodel import Err, Mode, Op, chunks, rlev2
 
 import orc_env as orc
 from orc_env import CODEC_ZLIB
@@ -28,13 +28,13 @@ def check_done(env, jobs):
         env.check(job)
 
 
-def patch_entries(patches, patch_width, gap_width=8):
-    # (index, patch) pairs in index order; gaps past 255 take fillers, so patches must not be 0
+def patch_entries(patches, patch_width, gap_width=8, longest=255):
+    # (index, patch) pairs in index order; gaps past the longest take fillers, so patches must not be 0
     entries = []
     previous = 0
     for index, patch in patches:
         gap = index - previous
-        while gap > 255:
+        while gap > longest:
             entries.append(255 << patch_width)
             gap -= 255
         assert 0 < patch < 1 << patch_width and gap < 1 << gap_width
@@ -320,6 +320,28 @@ async def test_rle_limits_beat_edges(dut):
     await env.finish()
 
 
+@cocotb.test(timeout_time=5, timeout_unit="ms")
+async def test_rle_limits_edge_faults(dut):
+    env = await orc.make_env(dut, "test_rle_limits_edge_faults")
+    jobs = []
+    for signed in (False, True):
+        low, high = bounds(16, signed)
+        for placement in edge_placements(edge_samples(env.rng, signed)):
+            data, values, _ = placed_stream([placement], signed)
+            start = len(data) - len(placement[0])
+            code = Err.NONE if all(low <= value <= high for value in values) else Err.DEC_WIDTH
+            label = f"{kind_of(signed)} run of {len(placement[0])} bytes at {start % BEAT_BYTES} in a beat, w16"
+            jobs.append((env.job(data, len(values), width=16, signed=signed, label=label), code))
+            stream = chunks.frame_stored(data, [start, len(placement[0])])
+            jobs.append((env.job(stream, len(values), width=16, signed=signed, codec=CODEC_ZLIB,
+                                 label=f"{label}, first in its chunk"), code))
+    await env.run([job for job, _ in jobs], check=False)
+    for job, code in jobs:
+        assert job.expected.code == code, f"model gives {job.expected.outcomes} for '{job.label}'"
+        env.check(job)
+    await env.finish()
+
+
 # patch lists and ten-byte varints that start on every byte of a beat
 def offset_placements(rng, signed):
     placements = []
@@ -450,10 +472,13 @@ def tail_patch_sets(rng, count, patch_width):
         [(count - 1, patch())],
         sorted({(index, patch()) for index in {max(last - 1, 0), last, count - 1}}),
     ]
+    if count > 2 * 255:
+        # gaps of exactly 255, as fillers followed by a gap of 0 (odd sets) and as patches
+        sets += [[(index, patch()) for index in sorted({255, 510, count - 1})] for _ in range(2)]
 
     # a full list of 31 entries whose tail fills the last group
     indices = sorted(set(range(LANES - 1, last, LANES)) | set(range(last, count)))
-    while len(patch_entries([(index, 1) for index in indices], patch_width)) > 31:
+    while len(patch_entries([(index, 1) for index in indices], patch_width, longest=254)) > 31:
         indices.pop(0)
     sets.append([(index, patch()) for index in indices])
     return sets
@@ -463,11 +488,11 @@ def tail_runs(rng, data_width, patch_width, signed):
     runs = bytearray()
     values = []
     for count in TAIL_COUNTS:
-        for patches in tail_patch_sets(rng, count, patch_width):
+        for number, patches in enumerate(tail_patch_sets(rng, count, patch_width)):
             base = rng.choice((0, -1, SIGN64 - 1, -(SIGN64 - 1), rng.randint(-1000, 1000)))
             data = [rng.getrandbits(data_width) for _ in range(count)]
-            runs += rlev2.patched_base_run(data_width, base, data, patch_width, 8,
-                                           patch_entries(patches, patch_width))
+            entries = patch_entries(patches, patch_width, longest=254 if number % 2 else 255)
+            runs += rlev2.patched_base_run(data_width, base, data, patch_width, 8, entries)
             words = patched_values(data_width, base, data, patch_width, patches)
             values += [rlev2.to_signed(word) for word in words] if signed else words
     return bytes(runs), values
