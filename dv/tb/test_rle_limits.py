@@ -16,9 +16,10 @@ def kind_of(signed):
     return "signed" if signed else "unsigned"
 
 
-def check_done(env, jobs):
+async def run_done(env, jobs):
     # every stream here is legal, so the model must finish each job and write exactly the values given
     # with it: the encoder's values, or the rows that the test selects from them
+    await env.run([job for job, _ in jobs], check=False)
     for job, values in jobs:
         expected = job.expected
         assert expected.status == orc.STATUS_DONE, f"model gives {expected.outcomes} for '{job.label}'"
@@ -43,12 +44,15 @@ def patch_entries(patches, patch_width, gap_width=8, longest=255):
     return entries
 
 
-def patched_values(width, base, data, patch_width, patches):
-    # the values as the specification defines them, for comparison with the model
+def patched_run(signed, width, base, data, patch_width, patches, gap_width=8, longest=255, base_bytes=None):
+    # the run and its values as the specification defines them, for comparison with the model
+    entries = patch_entries(patches, patch_width, gap_width, longest)
+    run = rlev2.patched_base_run(width, base, data, patch_width, gap_width, entries, base_bytes=base_bytes)
     words = list(data)
     for index, patch in patches:
         words[index] |= patch << width
-    return [(base + word) & MASK64 for word in words]
+    words = [(base + word) & MASK64 for word in words]
+    return run, [rlev2.to_signed(word) for word in words] if signed else words
 
 
 def padding(length, signed):
@@ -141,11 +145,8 @@ async def test_rle_limits_values(dut):
         # patched runs built field by field at the sign-magnitude extremes of an eight-byte base
         for base in (SIGN64 - 1, -(SIGN64 - 1)):
             data = [MASK64, 0, SIGN64, SIGN64 - 1] + [rng.getrandbits(64) for _ in range(28)]
-            run = rlev2.patched_base_run(64, base, data, 1, 1, [], base_bytes=8)
-            values = [(base + word) & MASK64 for word in data]
-            values = [rlev2.to_signed(word) for word in values] if signed else values
-            job = env.job(run, len(data), signed=signed, label=f"base {base} {kind_of(signed)}")
-            jobs.append((job, values))
+            run, values = patched_run(signed, 64, base, data, 1, [], gap_width=1, base_bytes=8)
+            jobs.append((env.job(run, len(data), signed=signed, label=f"base {base} {kind_of(signed)}"), values))
 
         # every base byte count at its extremes, with a sign bit over a zero magnitude as well
         runs = bytearray()
@@ -155,13 +156,11 @@ async def test_rle_limits_values(dut):
             for base in (largest, -largest, 1, -1, None):
                 data = [rng.getrandbits(8) for _ in range(20)]
                 patches = [(rng.randrange(20), rng.getrandbits(12) | 1)]
-                run = bytearray(rlev2.patched_base_run(8, base or 0, data, 12, 5, patch_entries(patches, 12, 5),
-                                                       base_bytes=size))
-                if base is None:
-                    run[4] |= 0x80
+                run, run_values = patched_run(signed, 8, base or 0, data, 12, patches, gap_width=5, base_bytes=size)
                 runs += run
-                words = patched_values(8, base or 0, data, 12, patches)
-                values += [rlev2.to_signed(word) for word in words] if signed else words
+                if base is None:
+                    runs[-len(run) + 4] |= 0x80
+                values += run_values
         jobs.append((env.job(bytes(runs), len(values), signed=signed, label=f"base bytes 1 to 8 {kind_of(signed)}"),
                      values))
 
@@ -187,8 +186,7 @@ async def test_rle_limits_values(dut):
             encoder = narrow_direct_codes(rng, signed, width)
             jobs.append((env.job(bytes(encoder.data), len(encoder.values), width=width, signed=signed,
                                  label=f"width codes to w{width} {kind_of(signed)}"), list(encoder.values)))
-    await env.run([job for job, _ in jobs], check=False)
-    check_done(env, jobs)
+    await run_done(env, jobs)
     await env.finish()
 
 
@@ -220,9 +218,9 @@ def count_runs(rng, signed):
         data = [rng.getrandbits(6) for _ in range(count)]
         patches = [(index, rng.getrandbits(20) | 1) for index in sorted({0, count // 2, count - 1})]
         base = rng.randint(-(1 << 40), 1 << 40)
-        runs += rlev2.patched_base_run(6, base, data, 20, 8, patch_entries(patches, 20))
-        words = patched_values(6, base, data, 20, patches)
-        values += [rlev2.to_signed(word) for word in words] if signed else words
+        run, run_values = patched_run(signed, 6, base, data, 20, patches)
+        runs += run
+        values += run_values
     return bytes(runs), values
 
 
@@ -233,8 +231,7 @@ async def test_rle_limits_run_counts(dut):
     for signed in (False, True):
         stream, values = count_runs(env.rng, signed)
         jobs.append((env.job(stream, len(values), signed=signed, label=f"run counts {kind_of(signed)}"), values))
-    await env.run([job for job, _ in jobs], check=False)
-    check_done(env, jobs)
+    await run_done(env, jobs)
     await env.finish()
 
 
@@ -260,9 +257,7 @@ def edge_samples(rng, signed):
     for count, widest in ((100, 56), (512, 56), (33, 24)):
         data = [rng.getrandbits(8) for _ in range(count)]
         patches = [(index, rng.getrandbits(widest) | 1) for index in sorted({3, count // 3, count - 1})]
-        run = rlev2.patched_base_run(8, -5, data, widest, 8, patch_entries(patches, widest))
-        words = patched_values(8, -5, data, widest, patches)
-        samples.append((run, [rlev2.to_signed(word) for word in words] if signed else words))
+        samples.append(patched_run(signed, 8, -5, data, widest, patches))
     return samples
 
 
@@ -315,8 +310,7 @@ async def test_rle_limits_beat_edges(dut):
         plan = [(high - low, chunks.ZLIB) for low, high in zip([0] + cuts, cuts + [len(data)])]
         jobs.append((env.job(chunks.frame(data, plan), count, signed=signed, codec=CODEC_ZLIB,
                              label=f"compressed chunks at run ends {kind}"), values))
-    await env.run([job for job, _ in jobs], check=False)
-    check_done(env, jobs)
+    await run_done(env, jobs)
     await env.finish()
 
 
@@ -350,10 +344,8 @@ def offset_placements(rng, signed):
             data = [rng.getrandbits(8) for _ in range(40)]
             patches = [(index, rng.getrandbits(patch_width) | 1) for index in sorted(rng.sample(range(40), 31))]
             base = rng.randint(-1000, 1000)
-            run = rlev2.patched_base_run(8, base, data, patch_width, 8, patch_entries(patches, patch_width))
-            words = patched_values(8, base, data, patch_width, patches)
-            words = [rlev2.to_signed(word) for word in words] if signed else words
-            placements.append((run, words, offset + 31 * (patch_width + 8) // 8))
+            run, run_values = patched_run(signed, 8, base, data, patch_width, patches)
+            placements.append((run, run_values, offset + 31 * (patch_width + 8) // 8))
 
         # a base and a delta base of at least 2^62 in magnitude take ten varint bytes each
         first = (-SIGN64 if signed else SIGN64) + rng.getrandbits(20)
@@ -376,8 +368,7 @@ async def test_rle_limits_offsets(dut):
         data, values, _ = placed_stream(offset_placements(env.rng, signed), signed)
         jobs.append((env.job(data, len(values), signed=signed, label=f"list and varint offsets {kind_of(signed)}"),
                      values))
-    await env.run([job for job, _ in jobs], check=False)
-    check_done(env, jobs)
+    await run_done(env, jobs)
 
     # the same streams again with the read data arriving in bursts and gaps
     env.mem.set_latency(read=40, read_jitter=120, write=40, write_jitter=200)
@@ -385,8 +376,7 @@ async def test_rle_limits_offsets(dut):
     env.mem.read_interleave = True
     again = [(env.job(job.stream, job.fields["count"], signed=job.fields["signed"], label=f"{job.label}, stalled"),
               values) for job, values in jobs]
-    await env.run([job for job, _ in again], check=False)
-    check_done(env, again)
+    await run_done(env, again)
     await env.finish()
 
 
@@ -410,10 +400,9 @@ def mixed_runs(rng, signed, width, total):
         base = rng.randint(low // 2, 0)
         data = [rng.getrandbits(data_width) for _ in range(count)]
         patches = [(index, rng.getrandbits(patch_width) | 1) for index in sorted(rng.sample(range(count), spread))]
-        runs.extend(rlev2.patched_base_run(data_width, base, data, patch_width, 8,
-                                           patch_entries(patches, patch_width)))
-        words = patched_values(data_width, base, data, patch_width, patches)
-        values.extend(rlev2.to_signed(word) if signed else word for word in words)
+        run, run_values = patched_run(signed, data_width, base, data, patch_width, patches)
+        runs.extend(run)
+        values.extend(run_values)
 
     while len(values) < total:
         for _ in range(rng.randint(20, 60)):
@@ -450,8 +439,7 @@ async def test_rle_limits_mixed(dut):
         data, values = mixed_runs(env.rng, signed, width, 8000)
         jobs.append((env.job(data, len(values), width=width, signed=signed,
                              label=f"mixed runs w{width} {kind_of(signed)}"), values))
-    await env.run([job for job, _ in jobs], check=False)
-    check_done(env, jobs)
+    await run_done(env, jobs)
     await env.finish()
 
 
@@ -491,10 +479,10 @@ def tail_runs(rng, data_width, patch_width, signed):
         for number, patches in enumerate(tail_patch_sets(rng, count, patch_width)):
             base = rng.choice((0, -1, SIGN64 - 1, -(SIGN64 - 1), rng.randint(-1000, 1000)))
             data = [rng.getrandbits(data_width) for _ in range(count)]
-            entries = patch_entries(patches, patch_width, longest=254 if number % 2 else 255)
-            runs += rlev2.patched_base_run(data_width, base, data, patch_width, 8, entries)
-            words = patched_values(data_width, base, data, patch_width, patches)
-            values += [rlev2.to_signed(word) for word in words] if signed else words
+            run, run_values = patched_run(signed, data_width, base, data, patch_width, patches,
+                                          longest=254 if number % 2 else 255)
+            runs += run
+            values += run_values
     return bytes(runs), values
 
 
@@ -508,8 +496,7 @@ async def test_rle_limits_patched_tail(dut):
         jobs.append((env.job(data, len(values), signed=signed,
                              label=f"last-group patches, data {data_width} patch {patch_width} {kind_of(signed)}"),
                      values))
-    await env.run([job for job, _ in jobs], check=False)
-    check_done(env, jobs)
+    await run_done(env, jobs)
     await env.finish()
 
 
@@ -532,10 +519,9 @@ def patch_width_runs(rng, signed):
                 index += rng.randint(1, (1 << gap_width) - 1 if gap_width < 8 else 254)
             base = rng.randint(-(1 << 20), 1 << 20)
             data = [rng.getrandbits(data_width) for _ in range(count)]
-            runs += rlev2.patched_base_run(data_width, base, data, patch_width, gap_width,
-                                           patch_entries(patches, patch_width, gap_width))
-            words = patched_values(data_width, base, data, patch_width, patches)
-            values += [rlev2.to_signed(word) for word in words] if signed else words
+            run, run_values = patched_run(signed, data_width, base, data, patch_width, patches, gap_width)
+            runs += run
+            values += run_values
     return bytes(runs), values
 
 
@@ -547,8 +533,7 @@ async def test_rle_limits_patch_widths(dut):
         data, values = patch_width_runs(env.rng, signed)
         jobs.append((env.job(data, len(values), signed=signed, label=f"patch and gap widths {kind_of(signed)}"),
                      values))
-    await env.run([job for job, _ in jobs], check=False)
-    check_done(env, jobs)
+    await run_done(env, jobs)
     await env.finish()
 
 
@@ -592,6 +577,5 @@ async def test_rle_limits_predicate(dut):
                 rows = [value for value in values
                         if selected(signed, op_a, value, bound_a) and selected(signed, op_b, value, bound_b)]
                 jobs.append((job, rows))
-    await env.run([job for job, _ in jobs], check=False)
-    check_done(env, jobs)
+    await run_done(env, jobs)
     await env.finish()
