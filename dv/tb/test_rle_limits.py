@@ -29,6 +29,31 @@ async def run_done(env, jobs):
         env.check(job)
 
 
+def joined(pieces):
+    # (run bytes, values) pieces as one stream
+    return b"".join(bytes(run) for run, _ in pieces), [value for _, values in pieces for value in values]
+
+
+def encoded_job(env, encoder, label, width=64):
+    return env.job(bytes(encoder.data), len(encoder.values), width=width, signed=encoder.signed,
+                   label=f"{label} {kind_of(encoder.signed)}"), list(encoder.values)
+
+
+def signed_jobs(env, build, label):
+    # an unsigned and a signed job at 64-bit output, each from build(rng, signed)
+    jobs = []
+    for signed in (False, True):
+        data, values = build(env.rng, signed)
+        jobs.append((env.job(data, len(values), signed=signed, label=f"{label} {kind_of(signed)}"), values))
+    return jobs
+
+
+async def run_signed(dut, name, build, label):
+    env = await orc.make_env(dut, name)
+    await run_done(env, signed_jobs(env, build, label))
+    await env.finish()
+
+
 def patch_entries(patches, patch_width, gap_width=8, longest=255):
     # (index, patch) pairs in index order; gaps past the longest take fillers, so patches must not be 0
     entries = []
@@ -135,34 +160,29 @@ def narrow_direct_codes(rng, signed, output_width):
 @cocotb.test(timeout_time=5, timeout_unit="ms")
 async def test_rle_limits_values(dut):
     env = await orc.make_env(dut, "test_rle_limits_values")
-    rng = env.rng
     jobs = []
     for signed in (False, True):
-        encoder = limit_runs(signed)
-        jobs.append((env.job(bytes(encoder.data), len(encoder.values), signed=signed,
-                             label=f"64-bit limits {kind_of(signed)}"), list(encoder.values)))
+        jobs.append(encoded_job(env, limit_runs(signed), "64-bit limits"))
 
         # patched runs built field by field at the sign-magnitude extremes of an eight-byte base
         for base in (SIGN64 - 1, -(SIGN64 - 1)):
-            data = [MASK64, 0, SIGN64, SIGN64 - 1] + [rng.getrandbits(64) for _ in range(28)]
+            data = [MASK64, 0, SIGN64, SIGN64 - 1] + [env.rng.getrandbits(64) for _ in range(28)]
             run, values = patched_run(signed, 64, base, data, 1, [], gap_width=1, base_bytes=8)
             jobs.append((env.job(run, len(data), signed=signed, label=f"base {base} {kind_of(signed)}"), values))
 
         # every base byte count at its extremes, with a sign bit over a zero magnitude as well
-        runs = bytearray()
-        values = []
+        pieces = []
         for size in range(1, 9):
             largest = (1 << (8 * size - 1)) - 1
             for base in (largest, -largest, 1, -1, None):
-                data = [rng.getrandbits(8) for _ in range(20)]
-                patches = [(rng.randrange(20), rng.getrandbits(12) | 1)]
+                data = [env.rng.getrandbits(8) for _ in range(20)]
+                patches = [(env.rng.randrange(20), env.rng.getrandbits(12) | 1)]
                 run, run_values = patched_run(signed, 8, base or 0, data, 12, patches, gap_width=5, base_bytes=size)
-                runs += run
-                if base is None:
-                    runs[-len(run) + 4] |= 0x80
-                values += run_values
-        jobs.append((env.job(bytes(runs), len(values), signed=signed, label=f"base bytes 1 to 8 {kind_of(signed)}"),
-                     values))
+                run = bytearray(run)
+                run[4] |= 0x80 if base is None else 0
+                pieces.append((run, run_values))
+        data, values = joined(pieces)
+        jobs.append((env.job(data, len(values), signed=signed, label=f"base bytes 1 to 8 {kind_of(signed)}"), values))
 
         # the limits of each narrower output width through a patched run
         for width in WIDTHS[:-1]:
@@ -172,20 +192,14 @@ async def test_rle_limits_values(dut):
             encoder = rlev2.Encoder(signed)
             encoder.patched_base(spread, width=4)
             encoder.direct([low, high])
-            jobs.append((env.job(bytes(encoder.data), len(encoder.values), width=width, signed=signed,
-                                 label=f"patched limits w{width} {kind_of(signed)}"), list(encoder.values)))
+            jobs.append(encoded_job(env, encoder, f"patched limits w{width}", width))
 
         # every direct width code, then the codes that fit each output width
-        encoder = direct_codes(rng, signed, 37)
-        jobs.append((env.job(bytes(encoder.data), len(encoder.values), signed=signed,
-                             label=f"every width code x37 {kind_of(signed)}"), list(encoder.values)))
-        encoder = direct_codes(rng, signed, 512)
-        jobs.append((env.job(bytes(encoder.data), len(encoder.values), signed=signed,
-                             label=f"every width code x512 {kind_of(signed)}"), list(encoder.values)))
+        for count in (37, 512):
+            jobs.append(encoded_job(env, direct_codes(env.rng, signed, count), f"every width code x{count}"))
         for width in WIDTHS[:-1]:
-            encoder = narrow_direct_codes(rng, signed, width)
-            jobs.append((env.job(bytes(encoder.data), len(encoder.values), width=width, signed=signed,
-                                 label=f"width codes to w{width} {kind_of(signed)}"), list(encoder.values)))
+            encoder = narrow_direct_codes(env.rng, signed, width)
+            jobs.append(encoded_job(env, encoder, f"width codes to w{width}", width))
     await run_done(env, jobs)
     await env.finish()
 
@@ -197,7 +211,6 @@ COUNTS = (1, 2, 15, 16, 17, 31, 32, 33, 255, 256, 257, 496, 497, 511, 512)
 def count_runs(rng, signed):
     encoder = rlev2.Encoder(signed)
     low, high = (-(1 << 40), 1 << 40) if signed else (0, 1 << 41)
-    runs = bytearray()
     for count in COUNTS:
         encoder.direct([rng.randint(low, high) for _ in range(count)])
         start = rng.randint(low, high)
@@ -210,29 +223,19 @@ def count_runs(rng, signed):
         encoder.delta([start + step * index for index in range(count)], width=0)
     for count in range(3, 11):
         encoder.short_repeat(rng.randint(low, high), count)
-    runs += encoder.data
-    values = [value if signed else value & MASK64 for value in encoder.values]
+    pieces = [(encoder.data, encoder.values)]
 
     # patched runs patched at the first, middle and last index
     for count in COUNTS:
         data = [rng.getrandbits(6) for _ in range(count)]
         patches = [(index, rng.getrandbits(20) | 1) for index in sorted({0, count // 2, count - 1})]
-        base = rng.randint(-(1 << 40), 1 << 40)
-        run, run_values = patched_run(signed, 6, base, data, 20, patches)
-        runs += run
-        values += run_values
-    return bytes(runs), values
+        pieces.append(patched_run(signed, 6, rng.randint(-(1 << 40), 1 << 40), data, 20, patches))
+    return joined(pieces)
 
 
 @cocotb.test(timeout_time=5, timeout_unit="ms")
 async def test_rle_limits_run_counts(dut):
-    env = await orc.make_env(dut, "test_rle_limits_run_counts")
-    jobs = []
-    for signed in (False, True):
-        stream, values = count_runs(env.rng, signed)
-        jobs.append((env.job(stream, len(values), signed=signed, label=f"run counts {kind_of(signed)}"), values))
-    await run_done(env, jobs)
-    await env.finish()
+    await run_signed(dut, "test_rle_limits_run_counts", count_runs, "run counts")
 
 
 # runs that end on, one past and one short of a beat or a chunk end
@@ -287,11 +290,10 @@ def placed_stream(placements, signed):
 @cocotb.test(timeout_time=5, timeout_unit="ms")
 async def test_rle_limits_beat_edges(dut):
     env = await orc.make_env(dut, "test_rle_limits_beat_edges")
-    rng = env.rng
     jobs = []
     for signed in (False, True):
         kind = kind_of(signed)
-        data, values, ends = placed_stream(edge_placements(edge_samples(rng, signed)), signed)
+        data, values, ends = placed_stream(edge_placements(edge_samples(env.rng, signed)), signed)
         count = len(values)
 
         # codec none, the stream on and off the memory beats
@@ -363,11 +365,8 @@ def offset_placements(rng, signed):
 @cocotb.test(timeout_time=5, timeout_unit="ms")
 async def test_rle_limits_offsets(dut):
     env = await orc.make_env(dut, "test_rle_limits_offsets")
-    jobs = []
-    for signed in (False, True):
-        data, values, _ = placed_stream(offset_placements(env.rng, signed), signed)
-        jobs.append((env.job(data, len(values), signed=signed, label=f"list and varint offsets {kind_of(signed)}"),
-                     values))
+    jobs = signed_jobs(env, lambda rng, signed: placed_stream(offset_placements(rng, signed), signed)[:2],
+                       "list and varint offsets")
     await run_done(env, jobs)
 
     # the same streams again with the read data arriving in bursts and gaps
@@ -473,17 +472,14 @@ def tail_patch_sets(rng, count, patch_width):
 
 
 def tail_runs(rng, data_width, patch_width, signed):
-    runs = bytearray()
-    values = []
+    pieces = []
     for count in TAIL_COUNTS:
         for number, patches in enumerate(tail_patch_sets(rng, count, patch_width)):
             base = rng.choice((0, -1, SIGN64 - 1, -(SIGN64 - 1), rng.randint(-1000, 1000)))
             data = [rng.getrandbits(data_width) for _ in range(count)]
-            run, run_values = patched_run(signed, data_width, base, data, patch_width, patches,
-                                          longest=254 if number % 2 else 255)
-            runs += run
-            values += run_values
-    return bytes(runs), values
+            pieces.append(patched_run(signed, data_width, base, data, patch_width, patches,
+                                      longest=254 if number % 2 else 255))
+    return joined(pieces)
 
 
 @cocotb.test(timeout_time=5, timeout_unit="ms")
@@ -502,8 +498,7 @@ async def test_rle_limits_patched_tail(dut):
 
 # every patch width code against every gap width
 def patch_width_runs(rng, signed):
-    runs = bytearray()
-    values = []
+    pieces = []
     number = 0
     for patch_width in rlev2.WIDTHS:
         for gap_width in range(1, 9):
@@ -519,22 +514,13 @@ def patch_width_runs(rng, signed):
                 index += rng.randint(1, (1 << gap_width) - 1 if gap_width < 8 else 254)
             base = rng.randint(-(1 << 20), 1 << 20)
             data = [rng.getrandbits(data_width) for _ in range(count)]
-            run, run_values = patched_run(signed, data_width, base, data, patch_width, patches, gap_width)
-            runs += run
-            values += run_values
-    return bytes(runs), values
+            pieces.append(patched_run(signed, data_width, base, data, patch_width, patches, gap_width))
+    return joined(pieces)
 
 
 @cocotb.test(timeout_time=5, timeout_unit="ms")
 async def test_rle_limits_patch_widths(dut):
-    env = await orc.make_env(dut, "test_rle_limits_patch_widths")
-    jobs = []
-    for signed in (False, True):
-        data, values = patch_width_runs(env.rng, signed)
-        jobs.append((env.job(data, len(values), signed=signed, label=f"patch and gap widths {kind_of(signed)}"),
-                     values))
-    await run_done(env, jobs)
-    await env.finish()
+    await run_signed(dut, "test_rle_limits_patch_widths", patch_width_runs, "patch and gap widths")
 
 
 # the predicate at the bounds of every output width
@@ -549,7 +535,6 @@ def selected(signed, op, value, bound):
 async def test_rle_limits_predicate(dut):
     env = await orc.make_env(dut, "test_rle_limits_predicate")
     assert env.flt_enable and orc.FILTER_BUILT, "the predicate tests need a build with the filter"
-    rng = env.rng
     jobs = []
     for width in WIDTHS:
         for signed in (False, True):
@@ -557,7 +542,7 @@ async def test_rle_limits_predicate(dut):
             low, high = bounds(width, signed)
             mask = (1 << width) - 1
             encoder = rlev2.Encoder(signed)
-            encoder.direct([low, low + 1, 0, 1, high - 1, high] + [rng.randint(low, high) for _ in range(20)])
+            encoder.direct([low, low + 1, 0, 1, high - 1, high] + [env.rng.randint(low, high) for _ in range(20)])
             encoder.short_repeat(low, 3)
             encoder.short_repeat(high, 10)
             encoder.delta([low, high])
