@@ -247,8 +247,8 @@ Test plan
    * - Run limits (``test_rle_limits_beat_edges``)
      - runs of every type that end on a 64-byte beat, one byte past it or one byte short of it,
        or start on a beat's last byte, read with codec none from 0, 1 and 63 bytes into a memory
-       beat, from stored chunks that end with a run, one byte past it or one byte short of it, and
-       from compressed chunks that end with a run
+       beat, and from stored and from compressed chunks that end with a run, one byte past it or
+       one byte short of it
    * - Run limits (``test_rle_limits_mixed``)
      - about 8,000 values at each output width in short repeats and runs of one to five values,
        between delta and patched runs of 512 values

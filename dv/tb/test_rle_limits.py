@@ -303,15 +303,12 @@ async def test_rle_limits_beat_edges(dut):
                                  label=f"beat edges {kind}, stream at +{offset}"), values))
 
         # stored and compressed chunks that end with a run, one byte past it and one byte short
-        for shift in (0, 1, -1):
-            cuts = sorted({end + shift for end in ends if 0 < end + shift < len(data)})
-            stream = chunks.frame_stored(data, [high - low for low, high in zip([0] + cuts, cuts + [len(data)])])
-            jobs.append((env.job(stream, count, signed=signed, codec=CODEC_ZLIB,
-                                 label=f"stored chunks at run ends {shift:+d} {kind}"), values))
-        cuts = sorted({end for end in ends[::3] if end < len(data)})
-        plan = [(high - low, chunks.ZLIB) for low, high in zip([0] + cuts, cuts + [len(data)])]
-        jobs.append((env.job(chunks.frame(data, plan), count, signed=signed, codec=CODEC_ZLIB,
-                             label=f"compressed chunks at run ends {kind}"), values))
+        for name, chunk, step in (("stored", chunks.STORED, 1), ("compressed", chunks.ZLIB, 3)):
+            for shift in (0, 1, -1):
+                cuts = sorted({end + shift for end in ends[::step] if 0 < end + shift < len(data)})
+                plan = [(high - low, chunk) for low, high in zip([0] + cuts, cuts + [len(data)])]
+                jobs.append((env.job(chunks.frame(data, plan), count, signed=signed, codec=CODEC_ZLIB,
+                                     label=f"{name} chunks at run ends {shift:+d} {kind}"), values))
     await run_done(env, jobs)
     await env.finish()
 
