@@ -55,7 +55,8 @@ async def run_signed(dut, name, build, label):
 
 
 def patch_entries(patches, patch_width, gap_width=8, longest=255):
-    # (index, patch) pairs in index order; gaps past the longest take fillers, so patches must not be 0
+    # patches come as (index, patch) pairs in index order. Gaps past the longest take fillers, so no
+    # patch may be 0
     entries = []
     previous = 0
     for index, patch in patches:
@@ -210,7 +211,7 @@ COUNTS = (1, 2, 15, 16, 17, 31, 32, 33, 255, 256, 257, 496, 497, 511, 512)
 
 def count_runs(rng, signed):
     encoder = rlev2.Encoder(signed)
-    low, high = (-(1 << 40), 1 << 40) if signed else (0, 1 << 41)
+    low, high = (-(1 << 40), 1 << 40) if signed else (1 << 40, 1 << 41)
     for count in COUNTS:
         encoder.direct([rng.randint(low, high) for _ in range(count)])
         start = rng.randint(low, high)
@@ -317,6 +318,8 @@ async def test_rle_limits_beat_edges(dut):
 async def test_rle_limits_edge_faults(dut):
     env = await orc.make_env(dut, "test_rle_limits_edge_faults")
     jobs = []
+
+    # each edge run alone at 16-bit output, so that a value too wide ends the job at its header
     for signed in (False, True):
         low, high = bounds(16, signed)
         for placement in edge_placements(edge_samples(env.rng, signed)):
