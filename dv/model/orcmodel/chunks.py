@@ -1,6 +1,7 @@
 import zlib
 from dataclasses import dataclass
 
+from .deflate import repeat_fault
 from .desc import CHUNK_LIMIT_MAX, Err, Fault
 
 HEADER_BYTES = 3
@@ -17,7 +18,7 @@ _INF_MESSAGES = (
     ("invalid stored block lengths", (Err.INF_STORED_LEN,)),
     ("too many length or distance symbols", (Err.INF_SYMBOL_COUNT,)),
     ("invalid code lengths set", (Err.INF_CLEN_CODE,)),
-    ("invalid bit length repeat", (Err.INF_REPEAT_FIRST, Err.INF_REPEAT_PAST)),
+    ("invalid bit length repeat", None),
     ("invalid literal/lengths set", (Err.INF_LITLEN_CODE,)),
     ("invalid distances set", (Err.INF_DIST_CODE,)),
     ("missing end-of-block", (Err.INF_NO_EOB,)),
@@ -89,11 +90,12 @@ class Inflated:
     fault: Fault = None
 
 
-def _reject(error, position):
+def _reject(error, body, position):
     message = str(error)
     rule = f"zlib raises '{message.split(': ', 1)[-1]}' on body byte {position}"
     for text, codes in _INF_MESSAGES:
         if text in message:
+            codes = codes or (repeat_fault(body[:position + 1]),)
             return Fault(codes[0], position, codes=frozenset(codes), rule=rule)
     return Fault(_INF_REJECTS[0], position, codes=frozenset(_INF_REJECTS), rule=rule)
 
@@ -139,7 +141,7 @@ def _inflate_stepwise(body, limit, block=4096):
             try:
                 out += engine.decompress(piece[offset:offset + 1])
             except zlib.error as error:
-                fault = _reject(error, position + offset)
+                fault = _reject(error, body, position + offset)
                 passed = _output_past_limit(body[:position + offset + 1], limit, fault.code == Err.INF_DIST_FAR)
                 if passed is None:
                     return Inflated(bytes(out), fault)

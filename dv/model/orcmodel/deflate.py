@@ -158,6 +158,100 @@ def zeros_then_fault(literals, fault):
     return bits.bytes()
 
 
+LENGTH_EXTRA = (0,) * 8 + (1,) * 4 + (2,) * 4 + (3,) * 4 + (4,) * 4 + (5,) * 4 + (0,)
+DISTANCE_EXTRA = (0, 0) + tuple(index // 2 - 1 for index in range(2, 30))
+
+
+class BitReader:
+    def __init__(self, data):
+        self.data = data
+        self.position = 0
+
+    def bits(self, count):
+        # least significant bit first; an IndexError past the end
+        value = 0
+        for shift in range(count):
+            value |= (self.data[self.position >> 3] >> (self.position & 7) & 1) << shift
+            self.position += 1
+        return value
+
+    def symbol(self, table):
+        code = 0
+        for length in range(1, 16):
+            code = code << 1 | self.bits(1)
+            if (length, code) in table:
+                return table[(length, code)]
+        raise ValueError("no Huffman code matches")
+
+
+def huffman(lengths):
+    table = {}
+    code = 0
+    for length in range(1, 16):
+        for symbol, size in enumerate(lengths):
+            if size == length:
+                table[(length, code)] = symbol
+                code += 1
+        code <<= 1
+    return table
+
+
+FIXED_TABLES = (huffman([8] * 144 + [9] * 112 + [7] * 24 + [8] * 8), huffman([5] * 30))
+
+
+def _code_lengths(reader):
+    # the lengths of one dynamic block, or the fault of a repeat zlib rejects as "invalid bit length repeat"
+    literal_count = reader.bits(5) + 257
+    total = literal_count + reader.bits(5) + 1
+    order = [0] * 19
+    for index in range(reader.bits(4) + 4):
+        order[CL_ORDER[index]] = reader.bits(3)
+    table = huffman(order)
+    lengths = []
+    while len(lengths) < total:
+        symbol = reader.symbol(table)
+        if symbol < 16:
+            lengths.append(symbol)
+            continue
+        if symbol == 16 and not lengths:
+            return Err.INF_REPEAT_FIRST
+        if symbol == 16:
+            copy, size = 3 + reader.bits(2), lengths[-1]
+        elif symbol == 17:
+            copy, size = 3 + reader.bits(3), 0
+        else:
+            copy, size = 11 + reader.bits(7), 0
+        if len(lengths) + copy > total:
+            return Err.INF_REPEAT_PAST
+        lengths += [size] * copy
+    return huffman(lengths[:literal_count]), huffman(lengths[literal_count:])
+
+
+def repeat_fault(body):
+    # zlib gives one message for a repeat before the first length and one past the last, so the blocks
+    # are walked again up to the failing repeat to tell INF_REPEAT_FIRST from INF_REPEAT_PAST
+    reader = BitReader(bytes(body))
+    final = 0
+    while not final:
+        final = reader.bits(1)
+        kind = reader.bits(2)
+        if kind == 0:
+            reader.position = (reader.position + 7) & ~7
+            reader.position += 32 + 8 * reader.bits(16)
+            continue
+        tables = FIXED_TABLES if kind == 1 else _code_lengths(reader)
+        if not isinstance(tables, tuple):
+            return tables
+        literals, distances = tables
+        symbol = reader.symbol(literals)
+        while symbol != 256:
+            if symbol > 256:
+                reader.bits(LENGTH_EXTRA[symbol - 257])
+                reader.bits(DISTANCE_EXTRA[reader.symbol(distances)])
+            symbol = reader.symbol(literals)
+    raise ValueError("the body holds no faulty code-length repeat")
+
+
 def bytewise(body, limit):
     # plain reference for the tests: zlib fed one byte at a time from the start
     engine = zlib.decompressobj(-15)

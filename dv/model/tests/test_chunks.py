@@ -96,6 +96,17 @@ def test_inflate_rejects(code):
     assert fault.rule.endswith(f"on body byte {CRAFTED_OFFSETS[code]}, body at {len(lead) + 3}")
 
 
+@pytest.mark.parametrize("code", [Err.INF_REPEAT_FIRST, Err.INF_REPEAT_PAST])
+def test_repeat_faults_told_apart(code):
+    # zlib has one message for both repeat faults, and the model gives only the code of the failing repeat,
+    # also behind a stored block that ends on a byte boundary
+    body = faulty_body(code)
+    stored = bytes((0x00, 0x03, 0x00, 0xFC, 0xFF)) + b"abc"
+    assert chunks.inflate(body, 1000).fault.codes == {code}
+    fault = chunks.inflate(stored + body, 1000).fault
+    assert fault.codes == {code} and fault.offset == len(stored) + CRAFTED_OFFSETS[code]
+
+
 def test_inflate_limit_truncation_and_trailing():
     data = payload(5000, 3)
     body = chunks.deflate(data)
