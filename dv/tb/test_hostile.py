@@ -17,10 +17,6 @@ TOP = 1 << 40
 JOB_WATCHDOG = 80_000
 CHUNK_LIMIT = 0x1_0000
 
-LENGTH_EXTRA = (0,) * 8 + (1,) * 4 + (2,) * 4 + (3,) * 4 + (4,) * 4 + (5,) * 4 + (0,)
-DIST_EXTRA = tuple(max(0, index // 2 - 1) for index in range(30))
-FIXED_LITERALS = [8] * 144 + [9] * 112 + [7] * 24 + [8] * 8
-FIXED_DISTANCES = [5] * 30
 HEADER_BYTES = {rlev2.RunType.SHORT_REPEAT: 1, rlev2.RunType.DIRECT: 2, rlev2.RunType.PATCHED_BASE: 4,
                 rlev2.RunType.DELTA: 2}
 
@@ -152,49 +148,9 @@ def with_neighbours(env, bad_jobs):
 
 
 # deflate fields
-class BitReader:
-    def __init__(self, data):
-        self.data = data
-        self.position = 0
-
-    def bit(self):
-        byte = self.position >> 3
-        if byte >= len(self.data):
-            raise EOFError
-        value = self.data[byte] >> (self.position & 7) & 1
-        self.position += 1
-        return value
-
-    def bits(self, count):
-        value = 0
-        for shift in range(count):
-            value |= self.bit() << shift
-        return value
-
-    def symbol(self, table):
-        code = 0
-        for length in range(1, 16):
-            code = code << 1 | self.bit()
-            if (length, code) in table:
-                return table[(length, code)]
-        raise ValueError("no huffman code matches")
-
-
-def huffman(lengths):
-    table = {}
-    code = 0
-    for length in range(1, 16):
-        for symbol, size in enumerate(lengths):
-            if size == length:
-                table[(length, code)] = symbol
-                code += 1
-        code <<= 1
-    return table
-
-
 def deflate_fields(body):
     # bit spans of the fields of a good raw deflate body: (kind, first bit, end bit)
-    reader = BitReader(body)
+    reader = deflate.BitReader(body)
     fields = []
     final = 0
     while not final:
@@ -211,7 +167,7 @@ def deflate_fields(body):
             reader.position += 8 * length
             continue
         if kind == 1:
-            literals, distances = huffman(FIXED_LITERALS), huffman(FIXED_DISTANCES)
+            literals, distances = deflate.FIXED_TABLES
         else:
             start = reader.position
             literal_count = reader.bits(5) + 257
@@ -223,7 +179,7 @@ def deflate_fields(body):
             for index in range(order_count):
                 order[deflate.CL_ORDER[index]] = reader.bits(3)
             fields.append(("code-length code", start, reader.position))
-            table = huffman(order)
+            table = deflate.huffman(order)
             start = reader.position
             lengths = []
             while len(lengths) < literal_count + distance_count:
@@ -237,8 +193,8 @@ def deflate_fields(body):
                 else:
                     lengths += [0] * (11 + reader.bits(7))
             fields.append(("code lengths", start, reader.position))
-            literals = huffman(lengths[:literal_count])
-            distances = huffman(lengths[literal_count:])
+            literals = deflate.huffman(lengths[:literal_count])
+            distances = deflate.huffman(lengths[literal_count:])
         while True:
             start = reader.position
             symbol = reader.symbol(literals)
@@ -248,10 +204,10 @@ def deflate_fields(body):
             if symbol < 256:
                 fields.append(("literal", start, reader.position))
                 continue
-            reader.bits(LENGTH_EXTRA[symbol - 257])
+            reader.bits(deflate.LENGTH_EXTRA[symbol - 257])
             fields.append(("length", start, reader.position))
             start = reader.position
-            reader.bits(DIST_EXTRA[reader.symbol(distances)])
+            reader.bits(deflate.DISTANCE_EXTRA[reader.symbol(distances)])
             fields.append(("distance", start, reader.position))
     return fields
 
