@@ -6,7 +6,9 @@ The block is verified at the top level against one transaction-level reference m
 descriptor and the memory image and returns the expected record, output bytes, bitmap
 bytes and the windows the job may write. Streams come from the project's own RLEv2 encoder,
 which chooses each run type on purpose, and its original integers are the expected values.
-Python zlib (wbits -15) is the Deflate reference.
+Python zlib (wbits -15) is the Deflate reference. zlib gives one message for a code-length repeat
+before the first length and one past the last, so the model walks the blocks again up to the
+failing repeat to choose between ``INF_REPEAT_FIRST`` and ``INF_REPEAT_PAST``.
 
 The top-level testbench (``dv/tb``) runs cocotb on Verilator with assertions on and random
 initial state. The memory port is a cocotbext-axi based memory model with settable read
@@ -113,6 +115,22 @@ Test plan
        over 64 bits, cut runs and wrong counts; windows, streams and records ending at
        2^40. Every written byte is checked against the model as it is written. Stored
        cases are in ``dv/tests/cases``.
+   * - Fault campaign (``test_corrupt``)
+     - faults derived region by region from valid jobs, each job between two clean jobs in other
+       slots: chunk headers (lengths at and past the limit and the stream end, the original flag
+       turned over, empty chunks, a stream length that cuts a header or body); Deflate blocks
+       (type 3, stored LEN and NLEN, HLIT and HDIST past 286 and 30 codes, HCLEN 0,
+       code-length codes over-subscribed, incomplete or all zero, repeats before the first
+       length and past the last, literal and distance codes over-subscribed or incomplete, no
+       end-of-block code, unused codes of one-code tables, symbols 286, 287, 30 and 31,
+       distances past the output, bodies cut short or followed by more bytes, output over the
+       limit); runs of every width code cut one byte short; run headers (short repeats cut in
+       the value, patch plus gap width over 64, patch indices at the run length, repeated or
+       past it, a closing filler, 31 entries, cut patch lists and bases, varints of ten and
+       eleven bytes, delta runs through 2^64 and through the output width, run counts raised);
+       output windows one byte or one value short, alone or ahead of a cut run, in each filter
+       mode. The faulty jobs take the filter modes in turn. Every record must follow the one
+       before it within 10,000 cycles.
    * - Edge runs (``test_edge_repeats``)
      - short repeats of 3 and 10 values at every value byte count, at the top and bottom of
        each count and padded to 8 bytes, signed and unsigned, at every output width
