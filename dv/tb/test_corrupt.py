@@ -332,6 +332,28 @@ def deflate_cases(rng):
     if padding:
         add("padding bits after the final block set", whole[:-1] + bytes((whole[-1] | padding,)), Err.NONE)
 
+    # faults behind 2 KiB of output, which staging holds when the job is killed
+    copies = 2048 // len(pre)
+    for label, meant in (("distance past the output", Err.INF_DIST_FAR), ("block type 3", Err.INF_BLOCK_TYPE),
+                         ("body cut", Err.INF_TRUNCATED)):
+        writer = BitWriter()
+        fixed_block(writer, pre, final=int(meant == Err.INF_DIST_FAR), end=False)
+        left = copies * len(pre)
+        while left:
+            length = min(left, 258 - 258 % len(pre))
+            fixed_match(writer, length, len(pre))
+            left -= length
+        if meant == Err.INF_DIST_FAR:
+            fixed_match(writer, 3, (copies + 1) * len(pre) + 1)
+        else:
+            _fixed_symbol(writer, 256)
+        if meant == Err.INF_BLOCK_TYPE:
+            writer.put(1, 1)
+            writer.put(3, 2)
+        body = writer.data() + b"\x00"
+        add(f"{label} behind {copies + 1} copies of the first runs", body[:-3] if meant == Err.INF_TRUNCATED else body,
+            meant, values=(copies + 1) * pre_count)
+
     # output over the chunk-size limit
     writer = BitWriter()
     fixed_block(writer, pre, end=False)
@@ -389,6 +411,15 @@ def chunk_cases(rng):
         Err.CHUNK_PAST_END, limit=0x7F_FFFF)
     add("chunk over a limit of 1", chunks.frame_stored(data, [1] * 3 + [len(data) - 3]), Err.CHUNK_OVER_LIMIT,
         limit=1)
+    # a framing fault behind large compressed chunks, found while the engines still hold them
+    big, big_values = mixed_stream(rng, 2400, 32)
+    sixth = len(big) // 6
+    framed = chunks.frame(big, [(sixth, chunks.ZLIB)] * 5 + [(len(big) - 5 * sixth, chunks.ZLIB)])
+    add("six large compressed chunks, then a header past the end", framed + chunks.header(9, True) + bytes(8),
+        Err.CHUNK_PAST_END, values=len(big_values) + 10, width=32)
+    add("six large compressed chunks, then a header over the limit", framed + chunks.header(CHUNK_LIMIT + 1, True),
+        Err.CHUNK_OVER_LIMIT, values=len(big_values) + 10, width=32)
+
     # a decode fault ahead of a framing or inflate fault further on
     add("values too wide for 8 bits, then a chunk past the end", stream + chunks.header(50, True) + bytes(10),
         {Err.DEC_WIDTH, Err.CHUNK_PAST_END}, width=8)
