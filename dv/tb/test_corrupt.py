@@ -249,6 +249,30 @@ def deflate_cases(rng):
         send_lengths(writer, order, sizes)
         add(label, writer.data() + bytes(4), meant)
 
+    # codes one step of the longest length over or short of complete
+    steep = list(range(1, 15)) + [15, 15]
+    for label, lengths, distances, meant in (
+            ("literal code one 15-bit code over", header_lengths([], extra=zip([256] + list(range(16)), steep + [15])),
+             [1, 1], Err.INF_LITLEN_CODE),
+            ("literal code one 15-bit code short", header_lengths([], extra=zip([256] + list(range(14)), steep[:-1])),
+             [1, 1], Err.INF_LITLEN_CODE),
+            ("distance code one 15-bit code over", header_lengths(symbols), steep + [15], Err.INF_DIST_CODE),
+            ("distance code one 15-bit code short", header_lengths(symbols), steep[:-1], Err.INF_DIST_CODE)):
+        writer = BitWriter()
+        sizes = list(lengths) + list(distances)
+        order = table_of(set(sizes), 19)
+        table_head(writer, len(lengths), len(distances), 19, order)
+        send_lengths(writer, order, sizes)
+        add(label, writer.data() + bytes(4), meant)
+    for label, extra in (("code-length code one 7-bit code over", [(7, 7)]), ("code-length code one 7-bit code short",
+                                                                          [(6, 0)])):
+        order = [0] * 19
+        for symbol, size in [(0, 1), (8, 2), (1, 3), (2, 4), (3, 5), (4, 6), (5, 7), (6, 7)] + extra:
+            order[symbol] = size
+        writer = BitWriter()
+        table_head(writer, 257, 1, 19, order)
+        add(label, writer.data() + bytes(8), Err.INF_CLEN_CODE)
+
     # codes that the tables leave unused
     lengths = [0] * 257
     lengths[256] = 1
@@ -331,6 +355,19 @@ def deflate_cases(rng):
     add("a match of the whole output at its full distance", writer.data(), Err.NONE, values=2 * pre_count)
     if padding:
         add("padding bits after the final block set", whole[:-1] + bytes((whole[-1] | padding,)), Err.NONE)
+
+    writer = BitWriter()
+    stored_block(writer, pre, final=1, length=0xFFFF)
+    add("stored LEN 65535 in a short body", writer.data(), Err.INF_TRUNCATED)
+    repeat = rlev2.Encoder(False)
+    repeat.short_repeat(0x1234, 7)
+    writer = BitWriter()
+    fixed_block(writer, repeat.data, final=1, end=False)
+    _fixed_symbol(writer, 284)
+    writer.put(31, 5)
+    writer.code(2, 5)
+    _fixed_symbol(writer, 256)
+    add("length code 284 with extra bits 31, a length of 258", writer.data(), Err.NONE, values=7 * 87)
 
     # faults behind 2 KiB of output, which staging holds when the job is killed
     copies = 2048 // len(pre)
@@ -636,6 +673,31 @@ def describe_case(env, job):
     return "\n".join(lines)
 
 
+def faulty_job(env, case):
+    fields = dict(case.fields)
+    fields.setdefault("width", 64)
+    job = env.job(case.stream, case.count, label=case.label, **fields)
+    job.case = case
+    return job
+
+
+async def run_batch(env, jobs, problems, tally):
+    await env.submit_all(jobs)
+    for job in jobs:
+        await env.wait_job(job, JOB_WATCHDOG)
+    for job in jobs:
+        allowed = set().union(*(outcome.codes for outcome in job.expected.outcomes))
+        if job.case is not None and not job.case.meant & allowed:
+            problems.append(f"the model does not give the fault the case was built for\n{describe_case(env, job)}")
+        try:
+            outcome = env.check(job)
+        except AssertionError as error:
+            problems.append(str(error) + ("\n" + describe_case(env, job) if job.case else ""))
+            continue
+        if job.case is not None:
+            tally[outcome.record.code_name if outcome.record.status == Status.ERROR else "done"] += 1
+
+
 async def campaign(dut, env, cases):
     # each batch runs clean, faulty, clean, ..., faulty, clean, and every record must follow the one
     # before it within the watchdog
@@ -650,31 +712,22 @@ async def campaign(dut, env, cases):
         jobs = [neighbour(env, made)]
         made += 1
         for case in cases[start:start + BATCH]:
-            fields = dict(case.fields)
-            fields.setdefault("width", 64)
-            job = env.job(case.stream, case.count, label=case.label, **fields)
-            job.case = case
-            jobs += [job, neighbour(env, made)]
+            jobs += [faulty_job(env, case), neighbour(env, made)]
             made += 1
-        await env.submit_all(jobs)
-        for job in jobs:
-            await env.wait_job(job, JOB_WATCHDOG)
-        for job in jobs:
-            allowed = set().union(*(outcome.codes for outcome in job.expected.outcomes))
-            if job.case is not None and not job.case.meant & allowed:
-                problems.append(f"the model does not give the fault the case was built for\n{describe_case(env, job)}")
-            try:
-                outcome = env.check(job)
-            except AssertionError as error:
-                problems.append(str(error) + ("\n" + describe_case(env, job) if job.case else ""))
-                continue
-            if job.case is not None:
-                tally[outcome.record.code_name if outcome.record.status == Status.ERROR else "done"] += 1
+        await run_batch(env, jobs, problems, tally)
+
+    # then four faulty jobs back to back, which fail in all four job slots at once
+    env.mem.set_latency(read=4, read_jitter=0, write=4, write_jitter=0)
+    env.mem.set_stall(ar=0, r=0, aw=0, w=0, b=0)
+    burst = [faulty_job(env, case) for case in cases[::max(1, len(cases) // 4)][:4]]
+    await run_batch(env, [neighbour(env, made)] + burst + [neighbour(env, made + 1)], problems, tally)
+    made += 2
+
     await env.finish()
     assert await env.read(orc.GLOBAL_ERR) == 0, "GLOBAL_ERR set without a record write error"
-    dut._log.info("%d faulty and %d clean jobs: %s", len(cases), made,
+    dut._log.info("%d faulty and %d clean jobs: %s", len(cases) + len(burst), made,
                   ", ".join(f"{name} {count}" for name, count in sorted(tally.items())))
-    assert not problems, f"{len(problems)} of {len(cases) + made} jobs differ from the model\n" + "\n".join(problems)
+    assert not problems, f"{len(problems)} jobs differ from the model\n" + "\n".join(problems)
 
 
 async def run_region(dut, name, build, dressed=True):
