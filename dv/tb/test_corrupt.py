@@ -554,6 +554,23 @@ def run_cases(rng):
     add("patched value over 32 bits", patched(rng, 8, 30, 32, 5, [7 << 32 | 1 << 24]), Err.DEC_WIDTH, 30,
         width=32)
 
+    add("a patch with gap 0 behind a filler", patched(rng, 4, 300, 8, 8, [255 << 8, 0 << 8 | 9]), Err.NONE, 300)
+    add("a patch with gap 0 behind two fillers", patched(rng, 4, 512, 8, 8, [255 << 8, 255 << 8, 1 << 8 | 9]),
+        Err.NONE, 512)
+
+    # the longest runs, cut or wrong at their end
+    words = [rng.getrandbits(64) for _ in range(512)]
+    run = direct_header(31, 512) + rlev2.pack_bits(words, 64)
+    for cut in (1, 2048):
+        lead = bytes(good_runs(rng, 6).data)
+        cases.append(Case(f"runs 512 values of 64 bits cut {cut} byte{'s' * (cut > 1)} short", lead + run[:-cut], 600,
+                          Err.HDR_TRUNCATED))
+    entries = [(index and 16) << 56 | rng.getrandbits(56) for index in range(30)] + [48 << 56 | 1]
+    add("512 values with a last patch past the run", patched(rng, 64, 512, 56, 8, entries, base=-5, base_bytes=8),
+        Err.HDR_PB_INDEX, 512)
+    add("512 values with a filler at the end of the list", patched(rng, 12, 512, 24, 8, [100 << 24 | 1, 255 << 24]),
+        Err.HDR_PB_FILLER, 512)
+
     # varints
     long_group = bytes([0x81] * 10)
     add("base varint of eleven bytes", delta_header(0, 4) + long_group + b"\x01\x02", Err.HDR_VARINT, 4)
