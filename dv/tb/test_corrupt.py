@@ -347,6 +347,15 @@ def deflate_cases(rng):
     writer = BitWriter()
     stored_block(writer, pre, final=1)
     add("a byte after a final stored block", writer.data() + b"\xff", Err.INF_TRAILING)
+    # short repeats of the value 0x90, each one bit over a byte in the fixed code, until the block ends on
+    # a byte boundary
+    for runs in range(8):
+        writer = BitWriter()
+        fixed_block(writer, pre + bytes((0x00, 0x90)) * runs, final=1)
+        if not writer.bits:
+            break
+    add("a byte after a final block that ends on a byte boundary", writer.data() + b"\x00", Err.INF_TRAILING,
+        values=pre_count + 3 * runs)
 
     writer = BitWriter()
     fixed_block(writer, pre, final=1, end=False)
@@ -591,6 +600,11 @@ def run_cases(rng):
         Err.DEC_WIDTH, 6, signed=True, width=32)
     add("delta base of -2^63 from 2^63 - 1, signed", delta_header(0, 3) + rlev2.varint(rlev2.zigzag((1 << 63) - 1))
         + rlev2.varint(rlev2.zigzag(-(1 << 63))), Err.NONE, 3, signed=True)
+
+    # jobs that expect no value at all
+    cases.append(Case("runs count 0, a cut first run", direct_header(9, 30) + bytes(30), 0, Err.HDR_TRUNCATED))
+    cases.append(Case("runs count 0, a compressed chunk of block type 3", chunks.header(1, False) + b"\x07", 0,
+                      Err.INF_BLOCK_TYPE, codec=CODEC_ZLIB, chunk_limit=CHUNK_LIMIT))
 
     # run counts raised by one against the job's count
     encoder = good_runs(rng, 20)
