@@ -118,19 +118,22 @@ Test plan
    * - Fault campaign (``test_corrupt``)
      - faults derived region by region from valid jobs, each job between two clean jobs in other
        slots: chunk headers (lengths at and past the limit and the stream end, the original flag
-       turned over, empty chunks, a stream length that cuts a header or body); Deflate blocks
-       (type 3, stored LEN and NLEN, HLIT and HDIST past 286 and 30 codes, HCLEN 0,
-       code-length codes over-subscribed, incomplete or all zero, repeats before the first
-       length and past the last, literal and distance codes over-subscribed or incomplete, no
-       end-of-block code, unused codes of one-code tables, symbols 286, 287, 30 and 31,
-       distances past the output, bodies cut short or followed by more bytes, output over the
-       limit); runs of every width code cut one byte short; run headers (short repeats cut in
+       turned over, empty chunks, a stream length that cuts a header or body, a framing fault
+       behind six large compressed chunks); Deflate blocks (type 3, stored LEN and NLEN, HLIT
+       and HDIST past 286 and 30 codes, HCLEN 0, code-length codes over-subscribed, incomplete
+       or all zero, repeats before the first length and past the last, literal and distance
+       codes over or short by one code of the longest length, no end-of-block code, unused
+       codes of one-code tables, symbols 286, 287, 30 and 31, distances past the output, bodies
+       cut short or followed by more bytes, output over the limit, faults behind 2 KiB of
+       output); runs of every width code cut one byte short; run headers (short repeats cut in
        the value, patch plus gap width over 64, patch indices at the run length, repeated or
-       past it, a closing filler, 31 entries, cut patch lists and bases, varints of ten and
-       eleven bytes, delta runs through 2^64 and through the output width, run counts raised);
-       output windows one byte or one value short, alone or ahead of a cut run, in each filter
-       mode. The faulty jobs take the filter modes in turn. Every record must follow the one
-       before it within 10,000 cycles.
+       past it, a closing filler, 31 entries, cut patch lists and bases, runs of 512 values cut
+       or with a bad last entry, varints of ten and eleven bytes, delta runs through 2^64 and
+       through the output width, run counts raised, jobs of count 0); output windows one byte
+       or one value short, alone or ahead of a cut run, in each filter mode. The faulty jobs
+       take chunk framing, the filter modes and four memory timings in turn, and each region
+       ends with four faulty jobs back to back. Every record must follow the one before it
+       within 10,000 cycles.
    * - Edge runs (``test_edge_repeats``)
      - short repeats of 3 and 10 values at every value byte count, at the top and bottom of
        each count and padded to 8 bytes, signed and unsigned, at every output width
