@@ -400,6 +400,22 @@ def deflate_cases(rng):
         add(f"{label} behind {copies + 1} copies of the first runs", body[:-3] if meant == Err.INF_TRUNCATED else body,
             meant, values=(copies + 1) * pre_count)
 
+    # a fault behind six compressed chunks and ahead of eight more, so that staging holds many pages of the job
+    # and every engine is busy when it is killed; the predicate selects almost no row
+    big, big_values = mixed_stream(rng, 7000, 64)
+    parts = [(len(big) // 14, chunks.ZLIB)] * 13 + [(len(big) - 13 * (len(big) // 14), chunks.ZLIB)]
+    framed = chunks.frame(big, parts)
+    cut = chunks.walk(framed, CHUNK_LIMIT).chunks[6].header_offset
+    writer = BitWriter()
+    fixed_block(writer, pre, final=1, end=False)
+    fixed_match(writer, 3, len(pre) + 1)
+    body = writer.data() + b"\x00"
+    stream = framed[:cut] + chunks.header(len(body), False) + body + framed[cut:]
+    cases.append(Case(f"deflate distance past the output between fourteen chunks of {len(big)} bytes", stream,
+                      len(big_values) + pre_count + 1000, Err.INF_DIST_FAR, codec=CODEC_ZLIB, chunk_limit=CHUNK_LIMIT,
+                      mode=Mode.PRED, bmo_enable=True, op_a=Op.EQ, bound_a=big_values[0], op_b=Op.EQ,
+                      bound_b=big_values[0]))
+
     # output over the chunk-size limit
     writer = BitWriter()
     fixed_block(writer, pre, end=False)
