@@ -1,4 +1,6 @@
+import os
 import random
+import zlib
 from collections import Counter
 
 import cocotb
@@ -777,8 +779,10 @@ async def campaign(dut, env, cases):
     assert not problems, f"{len(problems)} jobs differ from the model\n" + "\n".join(problems)
 
 
+# CORRUPT_SEED gives other cases, neighbours and timings for extra campaigns
 async def run_region(dut, name, build, dressed=True):
-    env = orc.OrcEnv(dut, name)
+    campaign_seed = os.environ.get("CORRUPT_SEED")
+    env = orc.OrcEnv(dut, name, seed=None if campaign_seed is None else int(campaign_seed) ^ zlib.crc32(name.encode()))
     await env.start()
     WriteGuard(env)
     assert env.inf_enable, "the fault campaign needs an INF_ENABLE = 1 build"
