@@ -5,7 +5,7 @@ sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), ".."
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "unit", "inf"))
 
 from inf_stim import column
-from orcmodel import chunks, rlev2
+from orcmodel import chunks, deflate, rlev2
 
 RUN_MAX = 512
 # column kinds of the inflate unit's stimulus; counters and small signed values can go negative
@@ -258,15 +258,8 @@ CODE_LENGTH_ORDER = (16, 17, 18, 0, 8, 7, 9, 6, 10, 5, 11, 4, 12, 3, 13, 2, 14, 
 
 
 def canonical_codes(lengths):
-    codes = {}
-    code = 0
-    for length in range(1, 16):
-        for symbol, size in enumerate(lengths):
-            if size == length:
-                codes[symbol] = (code, length)
-                code += 1
-        code <<= 1
-    return codes
+    # symbol to (code, length)
+    return {symbol: (code, length) for (length, code), symbol in deflate.huffman(lengths).items()}
 
 
 def balanced_lengths(count):
