@@ -130,7 +130,8 @@ Test plan
        past it, a closing filler, 31 entries, cut patch lists and bases, runs of 512 values cut
        or with a bad last entry, varints of ten and eleven bytes, delta runs through 2^64 and
        through the output width, run counts raised, jobs of count 0); output windows one byte
-       or one value short, alone or ahead of a cut run, in each filter mode. The faulty jobs
+       or one value short, alone or ahead of a cut run, in each filter mode; stream windows of
+       16 MiB and chunks of 8 MiB with the fault near their start. The faulty jobs
        take chunk framing, the filter modes and four memory timings in turn, and each region
        ends with four faulty jobs back to back. Every record must follow the one before it
        within 10,000 cycles.

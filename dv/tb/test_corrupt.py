@@ -633,6 +633,39 @@ def run_cases(rng):
     return cases
 
 
+# stream windows of megabytes with the fault near their start, which the block must stop reading
+def long_window_cases(rng):
+    cases = []
+    lead, lead_count = runs_of(rng, 30)
+    varint = delta_header(0, 4) + bytes([0x81] * 11)
+    big = 16 << 20
+    cases.append(Case("16 MiB stream, a varint over ten bytes at its start", lead + varint, lead_count + 4,
+                      Err.HDR_VARINT, stream_len=big))
+    # the varint fault lies 3 KiB behind, so that the decoder or the writer finds its fault first
+    more, more_count = runs_of(rng, 500)
+    stream = lead + more * 4 + varint
+    cases.append(Case("16 MiB stream, the count reached at its start", stream, lead_count - 5, Err.DEC_COUNT_OVER,
+                      stream_len=big))
+    cases.append(Case("16 MiB stream, the output full at its start", stream, lead_count + 4 * more_count + 4,
+                      Err.OUT_OVERFLOW, stream_len=big, capacity=64))
+    largest = chunks.CHUNK_LIMIT_MAX
+    framing = dict(codec=CODEC_ZLIB, chunk_limit=largest, stream_len=largest + 3)
+    cases.append(Case("stored chunk of 8 MiB, a varint over ten bytes at its start",
+                      chunks.header(largest, True) + lead + varint, lead_count + 4, Err.HDR_VARINT, **framing))
+    writer = BitWriter()
+    fixed_block(writer, lead, final=1, end=False)
+    fixed_match(writer, 3, len(lead) + 1)
+    cases.append(Case("compressed chunk of 8 MiB, a distance past the output at its start",
+                      chunks.header(largest, False) + writer.data(), lead_count + 4, Err.INF_DIST_FAR, **framing))
+    cases.append(Case("compressed chunk of 8 MiB of block type 3", chunks.header(largest, False) + b"\x07",
+                      lead_count, Err.INF_BLOCK_TYPE, **framing))
+    framing["stream_len"] += len(lead) + 3
+    cases.append(Case("a stored chunk, then a compressed chunk of 8 MiB of block type 3",
+                      chunks.frame_stored(lead, [len(lead)]) + chunks.header(largest, False) + b"\x07",
+                      lead_count + 4, Err.INF_BLOCK_TYPE, **framing))
+    return cases
+
+
 # output windows
 def window_cases(rng):
     cases = []
@@ -667,7 +700,7 @@ def window_cases(rng):
 # chunk framing and filters on the faulty jobs, in turn
 def dress(cases, rng):
     for number, case in enumerate(cases):
-        if number % 3 == 1 and "codec" not in case.fields:
+        if number % 3 == 1 and "codec" not in case.fields and "stream_len" not in case.fields:
             third = len(case.stream) // 3
             plan = [(third, chunks.ZLIB), (third, chunks.STORED), (len(case.stream) - 2 * third, chunks.ZLIB)]
             case.stream = chunks.frame(case.stream, plan)
@@ -725,6 +758,9 @@ def describe_case(env, job):
 def faulty_job(env, case):
     fields = dict(case.fields)
     fields.setdefault("width", 64)
+    if fields.get("stream_len", 0) > len(case.stream):
+        # the window past the written bytes is kept apart from every other window
+        fields["stream_addr"] = env.allocate(fields["stream_len"], offset=env.rng.randrange(64))
     job = env.job(case.stream, case.count, label=case.label, **fields)
     job.case = case
     return job
@@ -809,6 +845,11 @@ async def test_corrupt_width_codes(dut):
 @cocotb.test(timeout_time=20, timeout_unit="ms")
 async def test_corrupt_runs(dut):
     await run_region(dut, "test_corrupt_runs", run_cases)
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def test_corrupt_long_windows(dut):
+    await run_region(dut, "test_corrupt_long_windows", long_window_cases)
 
 
 @cocotb.test(timeout_time=20, timeout_unit="ms")
