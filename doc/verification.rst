@@ -131,10 +131,10 @@ Test plan
        or with a bad last entry, varints of ten and eleven bytes, delta runs through 2^64 and
        through the output width, run counts raised, jobs of count 0); output windows one byte
        or one value short, alone or ahead of a cut run, in each filter mode; stream windows of
-       16 MiB and chunks of 8 MiB with the fault near their start. The faulty jobs
-       take chunk framing, the filter modes and four memory timings in turn, and each region
-       ends with four faulty jobs back to back. Every record must follow the one before it
-       within 10,000 cycles.
+       16 MiB and chunks of 8 MiB with the fault near their start. The faulty jobs take chunk
+       framing, the filter modes and four memory timings in turn, and each region ends with
+       four faulty jobs back to back. Every record must follow the one before it within
+       10,000 cycles.
    * - Edge runs (``test_edge_repeats``)
      - short repeats of 3 and 10 values at every value byte count, at the top and bottom of
        each count and padded to 8 bytes, signed and unsigned, at every output width
