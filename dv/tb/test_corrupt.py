@@ -234,6 +234,7 @@ def deflate_cases(rng):
     # literal/length and distance tables
     symbols = sorted(set(pre) | {256, 257})
     distance_tail = table_of(range(12), 20)
+    steep = list(range(1, 15)) + [15, 15]
     for label, lengths, distances, meant in (
             ("literal code over-subscribed", header_lengths(symbols, extra=[(258, 1)]), distance_tail,
              Err.INF_LITLEN_CODE),
@@ -243,17 +244,8 @@ def deflate_cases(rng):
              Err.INF_DIST_CODE),
             ("distance code incomplete", header_lengths(symbols), [1, 2] + [0] * 18, Err.INF_DIST_CODE),
             ("no end-of-block code", header_lengths(sorted(set(pre) | {257, 258})), distance_tail,
-             Err.INF_NO_EOB)):
-        writer = BitWriter()
-        sizes = list(lengths) + list(distances)
-        order = table_of(set(sizes), 19)
-        table_head(writer, len(lengths), len(distances), 19, order)
-        send_lengths(writer, order, sizes)
-        add(label, writer.data() + bytes(4), meant)
-
-    # codes one step of the longest length over or short of complete
-    steep = list(range(1, 15)) + [15, 15]
-    for label, lengths, distances, meant in (
+             Err.INF_NO_EOB),
+            # codes one code of the longest length over or short of complete
             ("literal code one 15-bit code over", header_lengths([], extra=zip([256] + list(range(16)), steep + [15])),
              [1, 1], Err.INF_LITLEN_CODE),
             ("literal code one 15-bit code short", header_lengths([], extra=zip([256] + list(range(14)), steep[:-1])),
@@ -783,7 +775,7 @@ async def run_batch(env, jobs, problems, tally):
             tally[outcome.record.code_name if outcome.record.status == Status.ERROR else "done"] += 1
 
 
-async def campaign(dut, env, cases):
+async def campaign(dut, env, region, cases):
     # each batch runs clean, faulty, clean, ..., faulty, clean, and every record must follow the one
     # before it within the watchdog
     problems = []
@@ -810,48 +802,35 @@ async def campaign(dut, env, cases):
 
     await env.finish()
     assert await env.read(orc.GLOBAL_ERR) == 0, "GLOBAL_ERR set without a record write error"
-    dut._log.info("%d faulty and %d clean jobs: %s", len(cases) + len(burst), made,
+    dut._log.info("%s: %d faulty and %d clean jobs: %s", region, len(cases) + len(burst), made,
                   ", ".join(f"{name} {count}" for name, count in sorted(tally.items())))
-    assert not problems, f"{len(problems)} jobs differ from the model\n" + "\n".join(problems)
+    return problems
 
 
 # CORRUPT_SEED gives other cases, neighbours and timings for extra campaigns
-async def run_region(dut, name, build, dressed=True):
+async def run_regions(dut, name, regions):
     campaign_seed = os.environ.get("CORRUPT_SEED")
     env = orc.OrcEnv(dut, name, seed=None if campaign_seed is None else int(campaign_seed) ^ zlib.crc32(name.encode()))
     await env.start()
     WriteGuard(env)
     assert env.inf_enable, "the fault campaign needs an INF_ENABLE = 1 build"
     await env.enable()
-    cases = build(random.Random(env.seed))
-    await campaign(dut, env, dress(cases, env.rng) if dressed else cases)
+    problems = []
+    for region, build, dressed in regions:
+        cases = build(random.Random(env.seed ^ zlib.crc32(region.encode())))
+        problems += await campaign(dut, env, region, dress(cases, env.rng) if dressed else cases)
+    assert not problems, f"{len(problems)} jobs differ from the model\n" + "\n".join(problems)
 
 
-@cocotb.test(timeout_time=20, timeout_unit="ms")
-async def test_corrupt_chunks(dut):
-    await run_region(dut, "test_corrupt_chunks", chunk_cases)
+@cocotb.test(timeout_time=40, timeout_unit="ms")
+async def test_corrupt_streams(dut):
+    await run_regions(dut, "test_corrupt_streams", (("chunk headers", chunk_cases, True),
+                                                    ("deflate blocks", deflate_cases, True),
+                                                    ("long windows", long_window_cases, True)))
 
 
-@cocotb.test(timeout_time=20, timeout_unit="ms")
-async def test_corrupt_deflate(dut):
-    await run_region(dut, "test_corrupt_deflate", deflate_cases)
-
-
-@cocotb.test(timeout_time=20, timeout_unit="ms")
-async def test_corrupt_width_codes(dut):
-    await run_region(dut, "test_corrupt_width_codes", width_code_cases)
-
-
-@cocotb.test(timeout_time=20, timeout_unit="ms")
-async def test_corrupt_runs(dut):
-    await run_region(dut, "test_corrupt_runs", run_cases)
-
-
-@cocotb.test(timeout_time=20, timeout_unit="ms")
-async def test_corrupt_long_windows(dut):
-    await run_region(dut, "test_corrupt_long_windows", long_window_cases)
-
-
-@cocotb.test(timeout_time=20, timeout_unit="ms")
-async def test_corrupt_windows(dut):
-    await run_region(dut, "test_corrupt_windows", window_cases, dressed=False)
+@cocotb.test(timeout_time=40, timeout_unit="ms")
+async def test_corrupt_values(dut):
+    await run_regions(dut, "test_corrupt_values", (("run headers", run_cases, True),
+                                                   ("width codes", width_code_cases, True),
+                                                   ("output windows", window_cases, False)))
