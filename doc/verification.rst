@@ -530,7 +530,7 @@ hostile-input campaign (``HOSTILE_SEED`` 1 to 16, 80 runs) the block reported th
 byte in all 771 inflate faults, and in 50 more with the default seeds.
 
 The fault campaign (``test_corrupt``) takes ``CORRUPT_SEED`` for other cases, neighbours and
-memory timings. With the default seeds and with ``CORRUPT_SEED`` 1 to 3, about 250 faulty
+memory timings. With the default seeds and with ``CORRUPT_SEED`` 1 to 3, 250 faulty
 and 286 clean jobs a run, every record, written byte and neighbour matched the model.
 
 The inflate unit testbench and the top-level tests both expect the exact stream byte of
