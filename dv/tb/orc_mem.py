@@ -97,6 +97,7 @@ class Burst:
         self.sequence = sequence
         self.sent = 0
         self.error_beat = None
+        self.error_response = AxiResp.SLVERR
         self.response = AxiResp.OKAY
 
 
@@ -130,7 +131,8 @@ class OrcMemory(Reset):
         self.w_waits_for_aw = False
         self.stall = dict(ar=0.0, r=0.0, aw=0.0, w=0.0, b=0.0)
 
-        # fault hooks: read_fault(burst) -> beat index or None, write_fault(burst) -> bool
+        # fault hooks: read_fault(burst) -> beat index or None, write_fault(burst) -> bool or the
+        # AxiResp to answer with; a read hook may also set burst.error_response and burst.due
         self.read_fault = None
         self.write_fault = None
 
@@ -270,7 +272,7 @@ class OrcMemory(Reset):
                 r.rid = burst.ident
                 r.rdata = int.from_bytes(self.memory.read(address, BEAT_BYTES), "little")
                 r.rlast = int(beat == burst.beats - 1)
-                r.rresp = AxiResp.SLVERR if burst.error_beat == beat else AxiResp.OKAY
+                r.rresp = burst.error_response if burst.error_beat == beat else AxiResp.OKAY
                 burst.sent += 1
                 await self.r_channel.send(r)
                 self.stats["r"] += 1
@@ -306,8 +308,9 @@ class OrcMemory(Reset):
                 for observer in self.w_beat_observers:
                     observer(burst, address, strobe)
             self.aw_open -= 1
-            if self.write_fault is not None and self.write_fault(burst):
-                burst.response = AxiResp.SLVERR
+            fault = self.write_fault(burst) if self.write_fault is not None else False
+            if fault:
+                burst.response = fault if isinstance(fault, AxiResp) else AxiResp.SLVERR
             for observer in self.write_observers:
                 observer(burst, beats)
             # a burst answered with an error leaves memory untouched
