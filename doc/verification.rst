@@ -231,6 +231,42 @@ Test plan
    * - Edge aborts (``test_edge_abort_after_all``)
      - abort-all with four jobs fetched and two queued, then an abort of a slot handed over
        after it and waiting for ``ENABLE``, which is retired aborted while the next runs
+   * - Stress aborts (``test_stress_abort_life``)
+     - abort-one of a job among inflate, bitmap and plain jobs that hold the other slots:
+       around the record B response that frees a slot for its fetch (a rejected job searched
+       for the first cycle that leaves it rejected, and a job that would run aborted one cycle
+       before the release, at that cycle and one after it), with its first stream reads out, with its chunks in two engines while
+       the job ahead holds others, with the job behind it in two engines, after 24 output
+       beats, halfway through an output burst, while draining, and one cycle before, at and
+       after its record's AW handshake; two slots killed at once by two aborts, and by an
+       abort meeting a DECERR
+   * - Stress slot reuse (``test_stress_slot_reuse``)
+     - the fifth job takes the slot of a job that ended while its reads of 2,500 cycles,
+       answered with SLVERR and DECERR, were still out: by an abort, by a DECERR on an engine
+       read and by ``DEC_COUNT_OVER``; and of a job aborted with output bursts that are then
+       answered with DECERR
+   * - Stress ring (``test_stress_ring_moves``)
+     - the ring empty, handed over in groups of 1 to 7 slots while jobs run, full with each
+       freed slot refilled at once, across the wrap; ``RING_TAIL`` repeated and moved back,
+       writes to owned slots and ``ENABLE`` dropped for 500 cycles while jobs run, with the
+       pointers and ``STATUS`` sampled throughout
+   * - Stress bus errors (``test_stress_bus_errors``)
+     - SLVERR and DECERR on the first, a middle and the last beat of stream reads, on the last
+       beat of every stream burst of a job, on an engine and a bitmap-in read, and on the first
+       output and bitmap-out bursts and the last output burst of a draining job, between
+       loaded neighbours
+   * - Stress interrupt (``test_stress_irq``)
+     - ``IRQ_STATUS`` read and cleared at random times during 36 jobs, each bit checked against
+       the record B responses, failed record writes and ignored aborts seen at the ports, and
+       ``irq`` against ``IRQ_STATUS`` and a changing ``IRQ_ENABLE``; a failed record write
+       alone, of a done and of a failed job
+   * - Stress AXI (``test_stress_axi_mix``)
+     - all ten read IDs at once with read latency of 40 to 740 cycles, interleaved read data,
+       write responses of 200 to 2,700 cycles returned out of order across IDs and stalls of
+       30% on every channel
+   * - Stress errors and aborts (``test_stress_error_meets_abort``)
+     - an abort-one from two cycles before to four after a DECERR read beat or write response
+       of its job, the outcomes ordered by the abort's cycle
    * - Later releases
      - patched base with fillers, non-increasing patch indices and 35- to 40-bit patch
        entries at 32-bit output; the filter modes with operators at the bounds, chained
@@ -302,8 +338,8 @@ regression. The other three run their own subset:
    * - without either
      - ``test_build``, the chunk-header test, a random profile, reset in mid-traffic
 
-The hostile-input sweeps, the edge tests (``test_edges``) and the backpressure tests
-therefore run in the main build only. Planted faults outside hw_inf run on the build
+The hostile-input sweeps, the edge tests (``test_edges``), the stress tests
+(``test_stress``) and the backpressure tests therefore run in the main build only. Planted faults outside hw_inf run on the build
 without inflate, which compiles faster, unless their tests need the engines.
 
 One ``.ci/run`` in a clean clone took 2,723 s, on the 8-core machine while two layouts

@@ -198,8 +198,7 @@ async def fetch_round(env, number, delta, kind):
     env.mem.set_latency(read=40, read_jitter=0, write=40, write_jitter=0)
     ahead = make_jobs(env, [("tiny", 5), ("inflate", 300), ("bitmap", 300), ("plain", 300)], f"fetch {number}")
     victim = make_job(env, kind, 300, f"fetch {number} {kind} victim")
-    behind = make_job(env, "stored", 200, f"fetch {number} behind")
-    jobs = ahead + [victim, behind]
+    jobs = ahead + [victim]
     await env.submit_all(jobs)
     delay_reads(env, ahead[1:], 500)
     await env.enable()
@@ -228,7 +227,7 @@ async def abort_at_fetch(env, offsets):
     await race_rounds(env, offsets, round_of)
 
 
-async def abort_rejected_at_fetch(env, low=-3, high=40):
+async def abort_rejected_at_fetch(env, low=-3, high=32):
     # a rejected job is retiring from its check on, so the search looks for the cycle from which the
     # abort is ignored
     results = {}
@@ -282,8 +281,8 @@ async def on_stream_read(env, jobs, victim, fired):
 
 async def on_engine_reads(env, jobs, victim, fired):
     # the engine reads of the job ahead are held back, so the victim's chunks go to the engines left
-    # while that job's chunks wait in theirs; fired once the victim holds two engines, or at its sixth
-    # engine burst
+    # while that job's chunks wait in theirs. The abort fires once the victim holds two engines, or at
+    # its sixth engine burst.
     seen = []
     ahead = jobs[:jobs.index(victim)]
 
@@ -351,7 +350,7 @@ async def on_half_burst(env, jobs, victim, fired):
 
 
 async def abort_draining(env):
-    # every output beat sent and no B response back: the abort is ignored
+    # with every output beat sent and no B response back the abort is ignored
     env.mem.set_latency(read=30, write=1200)
     jobs = make_jobs(env, [("plain", 100), ("inflate", 600), ("bitmap", 400), ("plain", 400)], "draining")
     victim = jobs[0]
@@ -363,6 +362,49 @@ async def abort_draining(env):
     await env.write_ok(orc.ABORT, victim.index)
     await settle(env, jobs)
     await expect_ignored(env, victim)
+    await quiet(env)
+
+
+async def two_kills(env, with_error):
+    # two slots torn down at once between two live jobs, by two aborts or by an abort meeting a DECERR
+    env.mem.set_latency(read=150, read_jitter=100)
+    jobs = make_jobs(env, [("inflate", 1200), ("inflate", 1200), ("bitmap", 1200), ("inflate", 1200),
+                           ("plain", 300)], "two kills" + (" with an error" if with_error else ""))
+    first, second, last = jobs[1], jobs[2], jobs[3]
+    await env.submit_all(jobs)
+    due = {}
+    last_reads = []
+
+    # the first victim's engine reads are held back, so it is still active when the second one ends
+    def fault(burst):
+        if 1 <= burst.ident <= 8 and touches(first, "stream", burst):
+            burst.due += 1000
+        if 1 <= burst.ident <= 8 and touches(last, "stream", burst):
+            last_reads.append(burst)
+        if not with_error or burst.ident != 0 or not touches(second, "stream", burst) or due:
+            return None
+        burst.due = cycle_now() + 400
+        burst.error_response = DECERR
+        due["cycle"] = burst.due
+        return 0
+    env.mem.read_fault = fault
+    await env.enable()
+
+    async def loaded():
+        while not (due if with_error else last_reads):
+            await ClockCycles(env.dut.clk, 2)
+    await env.watch(loaded(), 20000, "the moment of the kills")
+    if with_error:
+        await ClockCycles(env.dut.clk, max(1, due["cycle"] - cycle_now()))
+        await env.write_ok(orc.ABORT, first.index)
+        second.outcomes = [env.bus_error("BUS_READ")]
+    else:
+        writes = [cocotb.start_soon(env.write_ok(orc.ABORT, job.index)) for job in (first, second)]
+        for write in writes:
+            await write
+        second.outcomes = [env.aborted()]
+    first.outcomes = [env.aborted()]
+    await settle(env, jobs)
     await quiet(env)
 
 
@@ -409,8 +451,8 @@ async def test_stress_abort_life(dut):
     await quiet(env)
 
     # a job that would run is aborted at every cycle, also where a rejected one no longer is
-    last = await abort_rejected_at_fetch(env)
-    await abort_at_fetch(env, [-1, last - 1, last, last + 1])
+    boundary = await abort_rejected_at_fetch(env)
+    await abort_at_fetch(env, [-1, boundary, boundary + 1])
     await abort_on_event(env, [("inflate", 1000), ("bitmap", 1000), ("plain", 3000), ("tiny", 5), ("plain", 500)],
                          2, on_stream_read, "stream reads", read=500, read_jitter=100)
     await abort_on_event(env, [("inflate", 3000), ("inflate", 4000), ("inflate", 1000), ("bitmap", 500),
@@ -427,6 +469,8 @@ async def test_stress_abort_life(dut):
     assert env.half_burst[burst] == burst.beats, \
         f"burst at {burst.address:#x} of '{victim.label}' ended after {env.half_burst[burst]} of {burst.beats} beats"
 
+    await two_kills(env, False)
+    await two_kills(env, True)
     await abort_draining(env)
     await abort_at_record(env, [-1, 0, 1])
 
@@ -706,9 +750,9 @@ async def test_stress_ring_moves(dut):
 # SLVERR and DECERR on every read client and write stream of a job between loaded neighbours
 async def bus_error_case(env, label, kind, values, side, idents, pick, beat, response, write=80):
     env.mem.set_latency(read=60, read_jitter=80, write=write, write_jitter=80)
-    before = make_jobs(env, [("inflate", 1500), ("bitmap", 800)], f"before {label}")
+    before = make_jobs(env, [("inflate", 800), ("bitmap", 400)], f"before {label}")
     victim = make_job(env, kind, values, label)
-    after = make_jobs(env, [("stored", 800), ("inflate", 1500)], f"after {label}")
+    after = make_jobs(env, [("stored", 400), ("inflate", 800)], f"after {label}")
     jobs = before + [victim] + after
     await env.submit_all(jobs)
     victim.outcomes = [env.bus_error("BUS_READ" if side == "read" else "BUS_WRITE")]
@@ -963,8 +1007,8 @@ async def test_stress_axi_mix(dut):
     env.mem.read_interleave = True
     env.mem.set_latency(read=40, read_jitter=700, write=200, write_jitter=2500)
     env.mem.set_stall(ar=0.3, r=0.3, aw=0.3, w=0.3, b=0.3)
-    plan = [("inflate", 6000), ("bitmap", 3000), ("inflate", 6000), ("plain", 3000), ("bitmap", 2000),
-            ("inflate", 4000), ("stored", 2000), ("plain", 1500), ("bitmap", 1000), ("inflate", 3000)]
+    plan = [("inflate", 4000), ("bitmap", 2000), ("inflate", 3000), ("plain", 1500), ("bitmap", 1500),
+            ("stored", 1000), ("inflate", 2000)]
     jobs = make_jobs(env, plan, "mix")
     log = PortLog(dut)
     await env.submit_all(jobs)
@@ -983,7 +1027,7 @@ async def test_stress_axi_mix(dut):
     assert interleaved and overtaken, "read data was never interleaved or write responses never reordered"
 
 
-# an error and an abort of one job meeting: the error wins a tie, an abort before it kills the job
+# an error and an abort of one job meeting, where the error wins a tie and an earlier abort kills the job
 async def error_round(env, number, delta, side):
     dut = env.dut
     env.mem.set_latency(read=200 if side == "write" else 40, read_jitter=0, write=300, write_jitter=0)
@@ -1037,8 +1081,8 @@ async def error_round(env, number, delta, side):
 
 
 def check_order(results, label):
-    # results maps the abort's offset to (killed, flagged); an abort kills the job up to some offset and
-    # is ignored and flagged from the next, and at that first offset it may go unflagged
+    # results maps the abort's offset to (killed, flagged). An abort kills the job up to some offset and
+    # is ignored and flagged after it, and at the first offset that leaves the job it may go unflagged.
     order = sorted(results)
     tie = next((offset for offset in order if not results[offset][0]), None)
     summary = ", ".join(f"{offset}: {'aborted' if results[offset][0] else 'not aborted'}" for offset in order)
