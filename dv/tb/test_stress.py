@@ -137,6 +137,16 @@ async def quiet(env):
     env.mem.set_stall(ar=0.0, r=0.0, aw=0.0, w=0.0, b=0.0)
 
 
+async def loaded_env(dut, name, irq=0, **latency):
+    # the loaded table needs the engines and the filter
+    env = await orc.make_env(dut, name, enable=False, irq=irq)
+    assert env.inf_enable and env.flt_enable, f"{name} needs a build with inflate and the filter"
+    env.mem.read_interleave = True
+    await quiet(env)
+    env.mem.set_latency(**latency)
+    return env
+
+
 async def abort_info(env):
     return await env.read(orc.ABORT_INFO)
 
@@ -444,11 +454,7 @@ async def abort_at_record(env, offsets):
 
 @cocotb.test(timeout_time=40, timeout_unit="ms")
 async def test_stress_abort_life(dut):
-    env = await orc.make_env(dut, "test_stress_abort_life", enable=False,
-                             irq=orc.IRQ_JOB_ERROR | orc.IRQ_ABORT_IGNORED)
-    assert env.inf_enable and env.flt_enable, "the loaded table needs the engines and the filter"
-    env.mem.read_interleave = True
-    await quiet(env)
+    env = await loaded_env(dut, "test_stress_abort_life", irq=orc.IRQ_JOB_ERROR | orc.IRQ_ABORT_IGNORED)
 
     # a job that would run is aborted at every cycle, also where a rejected one no longer is
     boundary = await abort_rejected_at_fetch(env)
@@ -592,10 +598,7 @@ async def count_over_with_stale_reads(env, victim, stale):
 
 @cocotb.test(timeout_time=40, timeout_unit="ms")
 async def test_stress_slot_reuse(dut):
-    env = await orc.make_env(dut, "test_stress_slot_reuse", enable=False)
-    assert env.inf_enable and env.flt_enable, "the loaded table needs the engines and the filter"
-    env.mem.read_interleave = True
-    await quiet(env)
+    env = await loaded_env(dut, "test_stress_slot_reuse")
     await reuse_case(env, "abort with stream reads out", make_job(env, "plain", 8000, "abort with reads out"),
                      abort_with_stale_reads, read=60, read_jitter=40)
     await reuse_case(env, "engine DECERR with engine reads out", make_job(env, "inflate", 8000, "engine DECERR"),
@@ -693,10 +696,8 @@ class Ring:
 
 @cocotb.test(timeout_time=40, timeout_unit="ms")
 async def test_stress_ring_moves(dut):
-    env = await orc.make_env(dut, "test_stress_ring_moves", enable=False)
+    env = await loaded_env(dut, "test_stress_ring_moves", read=60, read_jitter=120, write=40, write_jitter=200)
     rng = env.rng
-    env.mem.read_interleave = True
-    env.mem.set_latency(read=60, read_jitter=120, write=40, write_jitter=200)
     ring = Ring(env)
     await env.enable()
 
@@ -804,10 +805,7 @@ BUS_CASES = [
 
 @cocotb.test(timeout_time=40, timeout_unit="ms")
 async def test_stress_bus_errors(dut):
-    env = await orc.make_env(dut, "test_stress_bus_errors", enable=False)
-    assert env.inf_enable and env.flt_enable, "the loaded table needs the engines and the filter"
-    env.mem.read_interleave = True
-    await quiet(env)
+    env = await loaded_env(dut, "test_stress_bus_errors")
     for case in BUS_CASES:
         await bus_error_case(env, *case)
 
@@ -887,10 +885,8 @@ class IrqLog:
 
 @cocotb.test(timeout_time=40, timeout_unit="ms")
 async def test_stress_irq(dut):
-    env = await orc.make_env(dut, "test_stress_irq", enable=False)
+    env = await loaded_env(dut, "test_stress_irq", read=30, read_jitter=40, write=30, write_jitter=80)
     rng = env.rng
-    env.mem.read_interleave = True
-    env.mem.set_latency(read=30, read_jitter=40, write=30, write_jitter=80)
     enabled = orc.IRQ_RECORD | orc.IRQ_JOB_ERROR | orc.IRQ_ABORT_IGNORED | orc.IRQ_GLOBAL_ERR
     await env.write_ok(orc.IRQ_ENABLE, enabled)
     log = IrqLog(env)
@@ -1002,10 +998,7 @@ async def test_stress_irq(dut):
 # every read id at once under reordered and interleaved read data and long, reordered write responses
 @cocotb.test(timeout_time=40, timeout_unit="ms")
 async def test_stress_axi_mix(dut):
-    env = await orc.make_env(dut, "test_stress_axi_mix", enable=False)
-    assert env.inf_enable and env.flt_enable, "every read id needs the engines and the filter"
-    env.mem.read_interleave = True
-    env.mem.set_latency(read=40, read_jitter=700, write=200, write_jitter=2500)
+    env = await loaded_env(dut, "test_stress_axi_mix", read=40, read_jitter=700, write=200, write_jitter=2500)
     env.mem.set_stall(ar=0.3, r=0.3, aw=0.3, w=0.3, b=0.3)
     plan = [("inflate", 4000), ("bitmap", 2000), ("inflate", 3000), ("plain", 1500), ("bitmap", 1500),
             ("stored", 1000), ("inflate", 2000)]
@@ -1113,3 +1106,46 @@ async def test_stress_error_meets_abort(dut):
     await quiet(env)
     await error_sweep(env, "read", list(range(-2, 5)))
     await error_sweep(env, "write", list(range(-2, 5)))
+
+
+# aborts at random moments of short jobs that keep every slot turning over
+CHURN_KINDS = [("tiny", 5), ("plain", 60), ("stored", 100), ("inflate", 150), ("bitmap", 80), ("short", 30),
+               ("rejected", 10), ("empty", 0)]
+
+
+@cocotb.test(timeout_time=40, timeout_unit="ms")
+async def test_stress_abort_churn(dut):
+    env = await loaded_env(dut, "test_stress_abort_churn", read=20, read_jitter=60, write=20, write_jitter=120)
+    rng = env.rng
+    await env.enable()
+    jobs = []
+    flagged = {}
+    for number in range(70):
+        kind, values = rng.choice(CHURN_KINDS)
+        job = make_job(env, kind, values, f"churn {number} {kind}")
+        await env.submit(job)
+        jobs.append(job)
+        targets = [item for item in env.live if item not in flagged]
+        if not targets or rng.random() < 0.4:
+            continue
+
+        # a target whose record is written meanwhile is retiring, and its ring index is not reused before
+        # the next hand-over
+        target = rng.choice(targets)
+        await ClockCycles(dut.clk, rng.randrange(0, 60))
+        target.outcomes = [env.aborted()] + target.expected.outcomes
+        await env.write_ok(orc.ABORT, target.index)
+        info = await abort_info(env)
+        assert info in (0, 1 | target.index << 4), f"ABORT_INFO {info:#x} after the abort of ring {target.index}"
+        flagged[target] = bool(info)
+        if info:
+            await env.write_ok(orc.ABORT_INFO, 1)
+    await settle(env, jobs)
+
+    for target, ignored in flagged.items():
+        killed = target.record[0] >> 8 & 3 == orc.STATUS_ABORTED
+        assert killed != ignored, f"'{target.label}' (ring {target.index}) ended " \
+                                  f"{'aborted' if killed else 'not aborted'} and its abort was " \
+                                  f"{'flagged' if ignored else 'not flagged'}"
+    dut._log.info("%d aborts, %d taken, %d ignored", len(flagged), sum(not item for item in flagged.values()),
+                  sum(flagged.values()))
