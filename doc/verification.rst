@@ -267,6 +267,12 @@ Test plan
    * - Stress errors and aborts (``test_stress_error_meets_abort``)
      - an abort-one from two cycles before to four after a DECERR read beat or write response
        of its job, the outcomes ordered by the abort's cycle
+   * - Stress aborts (``test_stress_abort_churn``)
+     - 70 short jobs of every kind handed over one by one, with an abort of a random unrecorded
+       job after about 60% of them, each record aborted exactly when its abort was not flagged
+   * - Stress bus errors (``test_stress_exokay``)
+     - EXOKAY on a stream read beat and on an output write response, which end the job like
+       the error responses
    * - Later releases
      - patched base with fillers, non-increasing patch indices and 35- to 40-bit patch
        entries at 32-bit output; the filter modes with operators at the bounds, chained

@@ -669,6 +669,13 @@ class Ring:
         assert status >> 4 & 15 <= 4, f"{state}: more than four job slots in use"
         assert not status & 1 or status >> 4 & 15 == 0, f"{state}: idle with job slots in use"
 
+        # the memory model counts a transfer as done no later than the block does
+        if status & 1 and not env.live:
+            outstanding = (env.handed_over - env.records_answered, env.mem.reads_outstanding,
+                           env.mem.writes_outstanding)
+            assert outstanding == (0, 0, 0), \
+                f"{state}: idle with records, reads and writes {outstanding} unanswered"
+
     async def refusals(self):
         env = self.env
         if self.owned() >= 3:
@@ -812,6 +819,16 @@ async def test_stress_bus_errors(dut):
     # the last burst answered long after the job's end of job passed the writers
     await bus_error_case(env, "output DECERR on the last burst while draining", "plain", 3000, WID_OUTPUT, None,
                          "last", None, DECERR, write=600)
+
+
+# EXOKAY is not OKAY, so on a read or an output write it ends the job like the error responses
+@cocotb.test(timeout_time=40, timeout_unit="ms")
+async def test_stress_exokay(dut):
+    env = await loaded_env(dut, "test_stress_exokay")
+    await bus_error_case(env, "stream EXOKAY inside the second burst", "plain", 3000, "read", {0}, 2, "any",
+                         AxiResp.EXOKAY)
+    await bus_error_case(env, "output EXOKAY on the first burst", "plain", 3000, WID_OUTPUT, None, 1, None,
+                         AxiResp.EXOKAY)
 
 
 # interrupt status bits against the events seen at the ports
@@ -1113,14 +1130,12 @@ CHURN_KINDS = [("tiny", 5), ("plain", 60), ("stored", 100), ("inflate", 150), ("
                ("rejected", 10), ("empty", 0)]
 
 
-@cocotb.test(timeout_time=40, timeout_unit="ms")
-async def test_stress_abort_churn(dut):
-    env = await loaded_env(dut, "test_stress_abort_churn", read=20, read_jitter=60, write=20, write_jitter=120)
+async def abort_churn(env, count, latency_jitter=60):
     rng = env.rng
     await env.enable()
     jobs = []
     flagged = {}
-    for number in range(70):
+    for number in range(count):
         kind, values = rng.choice(CHURN_KINDS)
         job = make_job(env, kind, values, f"churn {number} {kind}")
         await env.submit(job)
@@ -1132,7 +1147,7 @@ async def test_stress_abort_churn(dut):
         # a target whose record is written meanwhile is retiring, and its ring index is not reused before
         # the next hand-over
         target = rng.choice(targets)
-        await ClockCycles(dut.clk, rng.randrange(0, 60))
+        await ClockCycles(env.dut.clk, rng.randrange(0, latency_jitter))
         target.outcomes = [env.aborted()] + target.expected.outcomes
         await env.write_ok(orc.ABORT, target.index)
         info = await abort_info(env)
@@ -1147,5 +1162,11 @@ async def test_stress_abort_churn(dut):
         assert killed != ignored, f"'{target.label}' (ring {target.index}) ended " \
                                   f"{'aborted' if killed else 'not aborted'} and its abort was " \
                                   f"{'flagged' if ignored else 'not flagged'}"
-    dut._log.info("%d aborts, %d taken, %d ignored", len(flagged), sum(not item for item in flagged.values()),
-                  sum(flagged.values()))
+    env.dut._log.info("%d aborts, %d taken, %d ignored", len(flagged), sum(not item for item in flagged.values()),
+                      sum(flagged.values()))
+
+
+@cocotb.test(timeout_time=40, timeout_unit="ms")
+async def test_stress_abort_churn(dut):
+    env = await loaded_env(dut, "test_stress_abort_churn", read=20, read_jitter=60, write=20, write_jitter=120)
+    await abort_churn(env, 70)
