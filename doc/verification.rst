@@ -267,6 +267,10 @@ Test plan
    * - Stress errors and aborts (``test_stress_error_meets_abort``)
      - an abort-one from two cycles before to four after a DECERR read beat or write response
        of its job, the outcomes ordered by the abort's cycle
+   * - Stress aborts (``test_stress_draining_error``)
+     - abort-one and abort-all of a draining job whose output burst is answered with DECERR
+       after the abort, so that its record says ``BUS_WRITE``, with four loaded neighbours and
+       two jobs after the abort-all
    * - Stress aborts (``test_stress_abort_churn``)
      - 70 short jobs of every kind handed over one by one, with an abort of a random unrecorded
        job after about 60% of them, each record aborted exactly when its abort was not flagged

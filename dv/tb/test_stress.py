@@ -7,6 +7,7 @@ import orc_env as orc
 from orc_env import CODEC_ZLIB, WID_BITMAP, WID_OUTPUT, WID_RECORD
 from orc_mem import BEAT_BYTES, cycle_now
 from orc_stim import auto_stream, direct_stream, mixed_stream, stored_chunks
+from test_abort_all import AbortAll
 
 SLVERR = AxiResp.SLVERR
 DECERR = AxiResp.DECERR
@@ -1123,6 +1124,45 @@ async def test_stress_error_meets_abort(dut):
     await quiet(env)
     await error_sweep(env, "read", list(range(-2, 5)))
     await error_sweep(env, "write", list(range(-2, 5)))
+
+
+# a draining job is left to finish by both aborts, and a DECERR on its last output burst still ends it
+async def draining_error(env, abort_all):
+    env.mem.set_latency(read=30, write=1500)
+    jobs = make_jobs(env, [("plain", 100), ("inflate", 300), ("bitmap", 300), ("plain", 300), ("stored", 200)],
+                     "draining error" + (" abort-all" if abort_all else ""))
+    victim = jobs[0]
+    await env.submit_all(jobs)
+    env.mem.write_fault = lambda burst: DECERR if burst.ident == WID_OUTPUT and touches(victim, WID_OUTPUT, burst) \
+        else False
+    victim.outcomes = [env.bus_error("BUS_WRITE")]
+    await env.enable()
+    await drained(env, victim)
+    await ClockCycles(env.dut.clk, 50)
+    assert victim.unanswered, "the victim's B response came back before the abort"
+    if abort_all:
+        abort = AbortAll(env)
+        await abort.fire()
+        victim.outcomes = [env.bus_error("BUS_WRITE")]
+        await abort.settle(jobs, "a draining job with a failing write")
+    else:
+        await env.write_ok(orc.ABORT, victim.index)
+        await settle(env, jobs)
+        await expect_ignored(env, victim)
+    await quiet(env)
+
+
+@cocotb.test(timeout_time=40, timeout_unit="ms")
+async def test_stress_draining_error(dut):
+    env = await loaded_env(dut, "test_stress_draining_error", irq=orc.IRQ_IDLE | orc.IRQ_ABORT_IGNORED)
+    await draining_error(env, False)
+    await draining_error(env, True)
+
+    # live after abort-all
+    jobs = make_jobs(env, [("inflate", 500), ("bitmap", 300)], "after abort-all")
+    await env.submit_all(jobs)
+    await env.enable()
+    await settle(env, jobs)
 
 
 # aborts at random moments of short jobs that keep every slot turning over
