@@ -235,11 +235,11 @@ Test plan
      - abort-one of a job among inflate, bitmap and plain jobs that hold the other slots:
        around the record B response that frees a slot for its fetch (a rejected job searched
        for the first cycle that leaves it rejected, and a job that would run aborted one cycle
-       before the release, at that cycle and one after it), with its first stream reads out, with its chunks in two engines while
-       the job ahead holds others, with the job behind it in two engines, after 24 output
-       beats, halfway through an output burst, while draining, and one cycle before, at and
-       after its record's AW handshake; two slots killed at once by two aborts, and by an
-       abort meeting a DECERR
+       before the release, at that cycle and one after it), with its first stream reads out,
+       with its chunks in two engines while the job ahead holds others, with the job behind it
+       in two engines, after 24 output beats, halfway through an output burst, while draining,
+       and one cycle before, at and after its record's AW handshake; two slots killed at once
+       by two aborts, and by an abort meeting a DECERR
    * - Stress slot reuse (``test_stress_slot_reuse``)
      - the fifth job takes the slot of a job that ended while its reads of 2,500 cycles,
        answered with SLVERR and DECERR, were still out: by an abort, by a DECERR on an engine
@@ -257,9 +257,10 @@ Test plan
        loaded neighbours
    * - Stress interrupt (``test_stress_irq``)
      - ``IRQ_STATUS`` read and cleared at random times during 36 jobs, each bit checked against
-       the record B responses, failed record writes and ignored aborts seen at the ports, and
-       ``irq`` against ``IRQ_STATUS`` and a changing ``IRQ_ENABLE``; a failed record write
-       alone, of a done and of a failed job
+       the record B responses, failed record writes and ignored aborts seen at the ports,
+       ``ABORT_INFO`` after each ignored abort, and ``irq`` against ``IRQ_STATUS`` and a
+       changing ``IRQ_ENABLE``; a failed record write alone, of a done, a failed and an
+       aborted job
    * - Stress AXI (``test_stress_axi_mix``)
      - all ten read IDs at once with read latency of 40 to 740 cycles, interleaved read data,
        write responses of 200 to 2,700 cycles returned out of order across IDs and stalls of
@@ -349,8 +350,9 @@ regression. The other three run their own subset:
      - ``test_build``, the chunk-header test, a random profile, reset in mid-traffic
 
 The hostile-input sweeps, the edge tests (``test_edges``), the stress tests
-(``test_stress``) and the backpressure tests therefore run in the main build only. Planted faults outside hw_inf run on the build
-without inflate, which compiles faster, unless their tests need the engines.
+(``test_stress``) and the backpressure tests therefore run in the main build only. Planted
+faults outside hw_inf run on the build without inflate, which compiles faster, unless their
+tests need the engines.
 
 One ``.ci/run`` in a clean clone took 2,723 s, on the 8-core machine while two layouts
 ran beside it with seven threads between them (load average 16.8 over the run, at most
