@@ -400,8 +400,8 @@ Unit netlists
 
 ``make -C dv/gate unit UNIT=<module>`` runs the two jobs tests with one unit from the
 netlist of ``make -C syn unit`` and the rest of hw_orc in RTL, which compiles in under a
-minute. Chosen flops can start at 0 or 1, and the unit's nets can be dumped. hw_dec passes
-both tests from an all-x start, and so did hw_job before the job table was divided.
+minute. Chosen flops can start at 0 or 1, and the unit's nets can be dumped. hw_dec and
+hw_job pass both tests from an all-x start, hw_job also after the job table was divided.
 
 hw_flt, hw_chk and hw_stg first failed from x, each traced to x-pessimism of single cells
 on unreset flops: the compactor's token count, read by the packer's row count through an
@@ -411,9 +411,9 @@ all three units pass both tests from an all-x start. The traced cells are listed
 *Gate-level checks*.
 
 hw_hdr
-   ``test_gate_jobs`` passes. ``test_gate_four_jobs`` fails when no record arrives within
-   20,000 cycles. The first short repeat of slot 0 reaches hw_dec with three bits of its
-   value x, and hw_dec then stops taking run commands. Two of those bits were traced to
-   the parser's command mux, which combines each bit of the unreset first value of a delta
-   run with its own inverse (x-pessimism). The cone of the third was too large to decide.
-   Both tests pass when the 65 flops of that first value and its sign start at 0 or 1.
+   ``test_gate_four_jobs`` first failed when no record arrived within 20,000 cycles. The
+   first short repeat of slot 0 reached hw_dec with three bits of its value x, and hw_dec
+   then stopped taking run commands. Two of those bits were traced to the parser's command
+   mux, which combines each bit of the unreset first value of a delta run with its own
+   inverse (x-pessimism). The cone of the third was too large to decide. That first value
+   and its sign (65 flops) are now reset, and both tests pass from an all-x start.
