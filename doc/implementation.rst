@@ -36,9 +36,11 @@ RAM wrappers are larger than 4,096 bits: the chunk walker's line FIFO and the st
 output line FIFO.
 
 The design is timed after synthesis at the slow corner on data pins only, because the
-reset net is not buffered before placement. Every logic path meets 3.0 ns and no endpoint
-fails. The worst path lies in the inflate decoder's bit window, from ``u_decode/win_q``
-through the code-length stage back to ``win_q`` (+719.9 ps).
+reset net is not buffered before placement. The present RTL gives 1,322,323 cells and 343
+macros, and every one of its 206,745 endpoints meets 3.0 ns. The worst path lies in the
+inflate decoder's bit window, from ``u_decode/win_q`` through the code-length stage back to
+``win_q`` (+681.6 ps). The run took 86 minutes with a peak of 7.0 GB, most of it in ABC,
+which maps each of the eight engines' modules on its own.
 
 The cells, macros and slack of each unit are given in *Headwater-ORC*, section Results.
 The largest submodules of each unit in that run were these:
@@ -49,46 +51,30 @@ The largest submodules of each unit in that run were these:
    * - Unit
      - Largest submodules (cells)
    * - hw_job
-     - ``u_wr.u_wmux`` 16,670, ``u_rd.u_land.u_outq`` 15,245, ``u_wr.u_ob_slice`` 5,153
+     - ``u_wr.u_wmux`` 14,887, ``u_rd.u_land.u_outq`` 12,131, ``u_wr.u_ob_slice`` 5,219
    * - hw_chk
-     - ``u_pack`` 36,512, ``u_rd`` 26,162
+     - two line FIFOs of 21,452
    * - hw_inf
-     - eight engines of 74,136, each with ``u_decode`` 35,994, ``u_line`` 16,588 and
-       ``u_copy`` 13,708
+     - eight engines of 74,310, each with ``u_decode`` 35,793, ``u_line`` 16,223 and
+       ``u_copy`` 13,763
    * - hw_stg
-     - nine producer slices of about 9,100, ``u_out.u_line_fifo`` 22,980,
-       ``u_page.u_free_list`` 11,338
+     - ``u_out.u_line_fifo`` 22,980, ``u_page.u_free_list`` 11,338, ``u_oq.u_hdr_ram`` 10,810
    * - hw_hdr
-     - ``u_window`` 65,691, ``u_patch`` 49,253, ``u_unpack`` 25,950
+     - ``u_window`` 64,666, ``u_patch`` 49,101, ``u_unpack`` 26,421
    * - hw_dec
-     - ``u_patch`` 70,809, ``u_delta`` 62,288, ``u_out_slice`` 9,349
+     - ``u_patch`` 37,981, ``u_merge`` 25,653, ``u_patch_pack`` 13,433
    * - hw_flt
-     - ``u_sel.u_pick`` slice 9,498, ``u_compact.u_packed`` slice 9,349, ``u_bmo.u_beat``
-       slice 4,591
+     - ``u_sel.u_pick`` slice 9,619, ``u_compact.u_packed`` slice 9,467, ``u_bmo.u_beat``
+       slice 4,650
 
-An earlier run, made before the register slices were added, gave 1,463,486 cells and a
-worst slack of +751.9 ps. Its worst path across units was the kill chain from the job
-table through hw_flt into hw_dec's output queue (+780.0 ps), and hw_dec's patch table
-alone took 176,429 cells. The register slices remove every such path, and ``make elab``
-finds no unit input that reaches a unit output through logic.
-
-Changes since the last full synthesis
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-The full synthesis was run before the last RTL changes and has not been repeated, because
-one run takes about two hours and the layouts held the shared machine. The netlist of the
-gate-level checks comes from the same run. The changes since then are:
-
-- the register slice drives its ready from its own flop,
-- the read streamer has an output register, and further hw_job outputs are registered,
-- hw_inf's idle and busy flags are registers, and its staging lines pass a slice,
-- the inflate decoder's copy commands leave from a register,
-- the staging writer awards ``pl_ready`` from a register in place of the nine producer
-  slices,
-- hw_dec and hw_chk are divided into the modules that are laid out as partitions.
-
-The award register removes the producer slices (``hw_skid``, 1,033 bits each). In a unit
-synthesis (``make -C syn unit TOP=hw_stg``) hw_stg went from 217,473 to 140,847 cells.
+Two earlier runs were made on older RTL. The first, before the register slices were
+added, gave 1,463,486 cells and a worst slack of +751.9 ps, with its worst path across
+units on the kill chain from the job table through hw_flt into hw_dec's output queue
+(+780.0 ps). The register slices remove every such path, and ``make elab`` finds no unit
+input that reaches a unit output through logic. The second gave 1,391,060 cells and
++719.9 ps, before the staging writer's award register replaced the nine producer slices
+(``hw_skid``, 1,033 bits each) and before hw_dec and hw_chk were divided into their
+partition modules.
 
 hw_dec modules
 ~~~~~~~~~~~~~~
@@ -433,7 +419,7 @@ Gate level
 ``make gate`` simulates the netlist of ``make synth`` in Icarus Verilog with the flow's
 ASAP7 cell models and the macro models of ``rtl/lib/macros``. The netlist preparation,
 and the tests are described in *Gate-level checks*. Neither Icarus nor
-Verilator compiled the 1.39 million cell instances within 8 GB, so every cell is replaced
+Verilator compiled the 1.39 million cell instances of the earlier netlist within 8 GB, so every cell is replaced
 by the logic of its own model before compilation. ``make -C dv/gate cells`` checks each
 replacement against its model on every input of 0, 1 and x.
 

@@ -114,20 +114,20 @@ bugs, applied to a copy of `rtl/`): 28 of 30 pass in the last `.ci/run`, and M09
 are the waived survivors. M21 and M27 are proved equivalent and M22 is killed by a
 property proof.
 
-Full design from `make synth` on the RTL before its last changes, slow corner, data pins.
-The target of slack >= 0 at 3.0 ns is met.
+Full design from `make synth` on the present RTL, slow corner, data pins. The target of
+slack >= 0 at 3.0 ns is met.
 
 | Unit | Cells | Macros | Worst slack (ps) |
 | --- | --- | --- | --- |
-| hw_job | 94,046 | 51 | +1,260.6 |
-| hw_chk | 70,544 | 0 | +1,686.0 |
-| hw_inf | 595,248 | 200 | +719.9 |
-| hw_stg | 216,919 | 40 | +884.8 |
-| hw_hdr | 152,500 | 16 | +1,072.3 |
-| hw_dec | 159,576 | 24 | +1,141.4 |
-| hw_flt | 102,019 | 12 | +1,401.0 |
-| top level | 208 | 0 | |
-| total | 1,391,060 | 343 | +719.9 |
+| hw_job | 91,139 | 51 | +1,222.3 |
+| hw_chk | 70,749 | 0 | +1,706.2 |
+| hw_inf | 595,874 | 200 | +681.6 |
+| hw_stg | 140,876 | 40 | +1,295.0 |
+| hw_hdr | 151,799 | 16 | +958.6 |
+| hw_dec | 165,025 | 24 | +1,046.1 |
+| hw_flt | 106,640 | 12 | +1,432.1 |
+| top level | 221 | 0 | +2,870.8 |
+| total | 1,322,323 | 343 | +681.6 |
 
 Partitions laid out by `make -C syn pnr-<partition>`, the steps of `make pnr`. The target
 of slack >= 0 at 3.0 ns at both corners, with no routing violation, is met in all eleven laid
@@ -169,13 +169,11 @@ Traces and full reasons are in *Headwater-ORC implementation* (Layout, Gate leve
 - `job_rd_land` was stopped in detailed routing at 12 GB, because beside another layout it left the machine without memory.
 - `stg_ecc` was laid out before its corrected-word count gained a reset, and not again.
 - `hdr_parse` was laid out with an earlier revision of the layout settings and not again.
-- `make synth` and its netlist predate the last RTL changes, because the layouts held the machine.
 - `make gate` job tests fail from x on the netlist of the older RTL, which left the slot widths unreset. The widths are now reset and the full netlist was not rebuilt.
-- The hw_hdr netlist fails the four-job test from x, because the parser's unreset first value of a run meets x-pessimism (two bits traced, the third undecided).
 - Netlists are simulated with each cell inlined from its model, because 1.39 million instances did not compile in 8 GB.
 - Netlist `m_axi_wlast` and strobe-low bytes are x with no beat offered, because the write FIFO is not reset.
 - Three submodules pass the 40,000-cell partition aim, because their hardest logic lies in smaller modules.
-- The hw_stg synthesis row predates its award register, and an award that finds no line costs a cycle.
+- A staging write award that finds no line is lost for that cycle, because awards are registered a cycle ahead so that `pl_ready` comes from a flop.
 - `rtl/hw_orc.v` (615 lines of logic) and `rtl/job/hw_job.v` (604) sit at the 600-line split guideline, because they hold their units' instance wiring.
 - Six outputs of `hw_chk_walk` are logic on its inputs, because they stay inside hw_chk, where the walker's layout times them as port-to-port paths.
 - `job_kill_next` reaches the read streamer's output register through logic, timed only from module ports because it stays in hw_job.
