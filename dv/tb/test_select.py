@@ -300,7 +300,7 @@ async def test_select_address_low_bits(dut):
     for width in WIDTHS:
         per_beat = BEAT_BYTES * 8 // width
         for offset in range(BEAT_BYTES):
-            # the output address asks for every byte of a beat; the block must write from the beat start
+            # the output address word carries each low-bit value, and the block writes from the beat start
             count = 2 * per_beat + (7 * offset) % per_beat + 1
             signed = offset % 3 == 0
             data, values = mixed_stream(rng, count, width, signed)
