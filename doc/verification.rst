@@ -11,7 +11,9 @@ before the first length and one past the last, so the model walks the blocks aga
 failing repeat to choose between ``INF_REPEAT_FIRST`` and ``INF_REPEAT_PAST``. The model's RLEv2
 decoder is also checked against runs entered byte by byte from the ORC specification's layout,
 with values worked out by hand (``dv/model/tests/test_rlev2_spec.py``), so that an error shared
-by encoder and decoder cannot hide.
+by encoder and decoder cannot hide. The selection rules (padding bits of the bitmaps, the ignored low
+address bits, the width check of a dropped value and signed bounds) are checked on the model with
+cases worked out by hand (``dv/model/tests/test_select_rules.py``).
 
 The top-level testbench (``dv/tb``) runs cocotb on Verilator with assertions on and random
 initial state. The memory port is a cocotbext-axi based memory model with settable read
@@ -293,6 +295,32 @@ Test plan
    * - Run limits (``test_rle_limits_predicate``)
      - bounds equal to the lowest and highest value of each output width, crossed bounds, and
        64-bit bounds that signed and unsigned jobs read differently, with the bitmap written
+   * - Selection (``test_select_lane_patterns``)
+     - predicate and bitmap-in masks set against each other in 16-lane groups: each mask against its
+       inverse and against itself, and every pair of the all-set, clear, alternating, half, nibble and
+       end masks, also behind a short repeat that moves the groups off the lanes, at every output
+       width, signed and unsigned
+   * - Selection (``test_select_bitmap_fills``)
+     - bitmap-in of all ones, all zeros, 0x55 and 0xAA, and a single bit at the first and at the last
+       row, for 1, 9, 513 and 4,103 rows at every output width, with the padding bits, the bytes past
+       the window and the old bitmap-out bytes all ones
+   * - Selection (``test_select_sparse``)
+     - one row of every beat's worth of values and of every lane group, at its first and at its last
+       place, and a predicate that keeps only the first or only the last row
+   * - Selection (``test_select_address_low_bits``)
+     - every value of the six ignored low bits of the output address at every output width, with
+       random low bits in the bitmap and record addresses, in each filter mode
+   * - Selection (``test_select_output_ends``)
+     - output ending one value short of, on and one value past a beat, a 32-beat burst placed to end
+       on a 4 KiB page, and a whole page, in filter modes none, predicate and bitmap, with 0 to 63
+       spare bytes of capacity
+   * - Selection (``test_select_slot_reuse``)
+     - 28 jobs in seven settings of width, signedness, filter mode and bitmap-out enable, so that a
+       job slot never runs the same setting twice in a row, 14 of them queued and started back to
+       back
+   * - Selection (``test_select_unselected_too_wide``)
+     - a value too wide for the output width at a row that the predicate or the bitmap drops, which
+       still ends its job with ``DEC_WIDTH``
    * - Later releases
      - patched base with fillers, non-increasing patch indices and 35- to 40-bit patch
        entries at 32-bit output; the filter modes with operators at the bounds, chained
@@ -584,6 +612,10 @@ The window check keeps the old contents of a window page only when that page is 
 written, so windows of up to 4 GiB are simulated (``test_windows``). Completed jobs with
 bitmap windows of that size are not simulated, because 2^32 values take too long, so
 ``test_windows.test_window_large_bitmaps`` ends its jobs short of their count.
+
+The selection tests (``test_select``) also compare the strobes of every output and bitmap-out beat,
+from the beat before a done job's window to the beat after it, with exactly the bytes of its result.
+``SELECT_SEED`` gives them other cases and memory timings.
 
 The write check of the hostile-input sweeps assumes that the windows of jobs in flight do
 not overlap, and the sweeps keep them apart.
