@@ -137,11 +137,17 @@ class StrobeLog:
                     f"the {length} result bytes from {window.address:#x} give {want:#018x}")
 
 
-async def run_checked(env, log, jobs):
-    await env.run(jobs)
-    for job in jobs:
+async def run_checked(env, checks):
+    # checks pairs each job with the rows the test means it to select, or None
+    log = StrobeLog(env)
+    await env.run([job for job, _ in checks])
+    for job, rows in checks:
         expect(job)
         log.check(job)
+        if rows is not None:
+            assert job.expected.rows == rows, \
+                f"'{job.label}' selects {job.expected.rows} rows, the test meant {rows}"
+    await env.finish()
 
 
 def lane_pairs(rng):
@@ -162,9 +168,7 @@ def lane_pairs(rng):
 async def test_select_lane_patterns(dut):
     env = await select_env(dut, "test_select_lane_patterns", latency=dict(write=30, write_jitter=60),
                            stall=dict(r=0.1, w=0.2, b=0.1))
-    log = StrobeLog(env)
     rng = env.rng
-    jobs = []
     checks = []
     for width in WIDTHS:
         for signed in (False, True):
@@ -196,12 +200,8 @@ async def test_select_lane_patterns(dut):
                 bitmap = dict(bitmap_in=bitmap_in) if mode != Mode.PRED else {}
                 job = env.job(stream, count, width=width, signed=signed, mode=mode, bmo_enable=True, **bitmap,
                               **predicate, label=f"{kind} {name}, {len(pairs)} lane groups")
-                jobs.append(job)
-                checks.append((job, chosen))
-    await run_checked(env, log, jobs)
-    for job, chosen in checks:
-        assert job.expected.rows == sum(chosen), f"'{job.label}' does not select the rows the test meant"
-    await env.finish()
+                checks.append((job, sum(chosen)))
+    await run_checked(env, checks)
 
 
 def fill_patterns(count):
@@ -219,9 +219,7 @@ def fill_patterns(count):
 async def test_select_bitmap_fills(dut):
     env = await select_env(dut, "test_select_bitmap_fills", latency=dict(read=20, read_jitter=80),
                            stall=dict(ar=0.1, r=0.2))
-    log = StrobeLog(env)
     rng = env.rng
-    jobs = []
     checks = []
     for width in WIDTHS:
         for count_number, count in enumerate((1, 9, 513, 4096 + 7)):
@@ -240,21 +238,15 @@ async def test_select_bitmap_fills(dut):
                 chosen = [flag and (mode == Mode.BITMAP or value <= middle) for flag, value in zip(flags, values)]
                 job = env.job(data, count, width=width, signed=signed, mode=mode, bitmap_in=bitmap_in,
                               bmo_addr=bitmap_out, **predicate, label=f"w{width} x{count} {mode.name} {name}")
-                jobs.append(job)
-                checks.append((job, chosen))
-    await run_checked(env, log, jobs)
-    for job, chosen in checks:
-        assert job.expected.rows == sum(chosen), f"'{job.label}' does not select the rows the test meant"
-    await env.finish()
+                checks.append((job, sum(chosen)))
+    await run_checked(env, checks)
 
 
 @cocotb.test(timeout_time=10, timeout_unit="ms")
 async def test_select_sparse(dut):
     env = await select_env(dut, "test_select_sparse",
                            latency=dict(read=20, read_jitter=20, write=20, write_jitter=60))
-    log = StrobeLog(env)
     rng = env.rng
-    jobs = []
     checks = []
     for width in WIDTHS:
         per_beat = BEAT_BYTES * 8 // width
@@ -269,7 +261,6 @@ async def test_select_sparse(dut):
                 job = env.job(data, count, width=width, signed=signed, mode=Mode.BITMAP,
                               bitmap_in=bitmap_of(flags, padding=0xFF),
                               label=f"w{width} row {place} of every {period}")
-                jobs.append(job)
                 checks.append((job, sum(flags)))
 
         # the predicate keeps only the first or only the last row, with the bitmap written
@@ -283,20 +274,15 @@ async def test_select_sparse(dut):
             job = env.job(stream, count, width=width, signed=signed, mode=Mode.PRED, op_a=op, bound_a=bound,
                           op_b=Op.EQ, bound_b=bound, bmo_enable=True,
                           label=f"w{width} predicate keeps row {place} only")
-            jobs.append(job)
             checks.append((job, 1))
-    await run_checked(env, log, jobs)
-    for job, rows in checks:
-        assert job.expected.rows == rows, f"'{job.label}' selects {job.expected.rows} rows, the test meant {rows}"
-    await env.finish()
+    await run_checked(env, checks)
 
 
 @cocotb.test(timeout_time=10, timeout_unit="ms")
 async def test_select_address_low_bits(dut):
     env = await select_env(dut, "test_select_address_low_bits")
-    log = StrobeLog(env)
     rng = env.rng
-    jobs = []
+    checks = []
     for width in WIDTHS:
         per_beat = BEAT_BYTES * 8 // width
         for offset in range(BEAT_BYTES):
@@ -307,11 +293,11 @@ async def test_select_address_low_bits(dut):
             mode = Mode(offset % 4)
             noise = address_noise(rng) & ~(0x3F << 32 * 6) | offset << 32 * 6
             fields = dict(op_a=Op.NE, bound_a=values[offset % count], op_b=Op.GE, bound_b=bounds(width, signed)[0])
-            jobs.append(env.job(data, count, width=width, signed=signed, mode=mode, bmo_enable=offset % 8 < 4,
-                                capacity=count * width // 8 + offset, noise=noise, **fields,
-                                label=f"w{width} output address low bits {offset} {mode.name}"))
-    await run_checked(env, log, jobs)
-    await env.finish()
+            job = env.job(data, count, width=width, signed=signed, mode=mode, bmo_enable=offset % 8 < 4,
+                          capacity=count * width // 8 + offset, noise=noise, **fields,
+                          label=f"w{width} output address low bits {offset} {mode.name}")
+            checks.append((job, None))
+    await run_checked(env, checks)
 
 
 def end_counts(edge, value_bytes):
@@ -324,9 +310,7 @@ def end_counts(edge, value_bytes):
 async def test_select_output_ends(dut):
     env = await select_env(dut, "test_select_output_ends", latency=dict(write=40, write_jitter=80),
                            stall=dict(aw=0.2, w=0.2))
-    log = StrobeLog(env)
     rng = env.rng
-    jobs = []
     checks = []
     for width in WIDTHS:
         value_bytes = width // 8
@@ -350,12 +334,8 @@ async def test_select_output_ends(dut):
                                   capacity=rows * value_bytes + spare,
                                   label=f"w{width} {mode.name} {rows} rows end {where} {edge} bytes, "
                                         f"{spare} spare")
-                    jobs.append(job)
                     checks.append((job, rows))
-    await run_checked(env, log, jobs)
-    for job, rows in checks:
-        assert job.expected.rows == rows, f"'{job.label}' selects {job.expected.rows} rows, the test meant {rows}"
-    await env.finish()
+    await run_checked(env, checks)
 
 
 @cocotb.test(timeout_time=10, timeout_unit="ms")
