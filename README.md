@@ -155,10 +155,7 @@ Gate-level checks of `make gate` on the netlist above, and of
 | `test_gate_reset`, reset from x | passed |
 | `test_gate_jobs_known_start`, two jobs | passed, 3,008 cycles |
 | `test_gate_jobs` and `test_gate_four_jobs` from x | failed, x in the first output burst |
-| hw_dec netlist, both jobs tests from x | passed |
-| hw_job netlist, both jobs tests from x (before the job table split) | passed |
-| hw_flt, hw_chk and hw_stg netlists, both jobs tests from x | passed |
-| hw_hdr netlist from x | two-job test passed, four-job test failed (listed) |
+| hw_job, hw_chk, hw_stg, hw_hdr, hw_dec and hw_flt netlists, both jobs tests from x | passed |
 
 ## Known issues
 
