@@ -33,6 +33,43 @@ module hw_skid_sva #(
       in_data
   ));
 
+  // two entries at most, leaving in the order they came, from a reference copy of the entries
+  reg [WIDTH-1:0] model_mem[2];
+  int pushed_q;
+  int popped_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pushed_q <= 0;
+      popped_q <= 0;
+    end else begin
+      if (in_valid && in_ready) begin
+        model_mem[pushed_q%2] <= in_data;
+        pushed_q <= pushed_q + 1;
+      end
+      if (out_valid && out_ready) begin
+        popped_q <= popped_q + 1;
+      end
+    end
+  end
+
+  held_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (pushed_q - popped_q <= 2) && (out_valid == (pushed_q != popped_q))
+      && (spare_valid == (pushed_q - popped_q == 2)));
+
+  out_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    out_valid |-> out_data == model_mem[popped_q%2]);
+
+  // reset values, checked from the second edge of a reset, once the flops have been cleared
+  reg reset_seen_q = 1'b0;
+
+  always @(posedge clk) reset_seen_q <= !rst_n;
+
+  reset_empty :
+  assert property (@(posedge clk) !rst_n && reset_seen_q |-> !out_valid && in_ready);
+
   skid_full_cover :
   cover property (@(posedge clk) disable iff (!rst_n) spare_valid && out_valid && !out_ready);
 
