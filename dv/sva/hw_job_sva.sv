@@ -42,7 +42,11 @@ module hw_job_sva (
     input wire [2:0] slots_used,
     input wire [1:0] alloc_ptr,
     input wire [1:0] free_ptr,
-    input wire [7:0] slot_state
+    input wire [7:0] slot_state,
+    input wire fetch_ram_req,
+    input wire fetch_ram_grant,
+    input wire [7:0] fetch_ram_addr,
+    input wire [9:0] rd_data_valid
 );
 
   localparam SLOTS = 4;
@@ -172,6 +176,23 @@ module hw_job_sva (
   assert property (@(posedge clk) disable iff (!rst_n)
     rec_done_valid |-> rec_done_slot == free_ptr && rec_out_q[rec_done_slot]);
 
+  // descriptor reads wait for the ring port, which register accesses take first
+  fetch_ram_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    fetch_ram_req && !fetch_ram_grant |=> fetch_ram_req && $stable(
+      fetch_ram_addr
+  ));
+
+  // reset values, checked from the second edge of a reset, once the flops have been cleared
+  reg reset_seen_q = 1'b0;
+
+  always @(posedge clk) reset_seen_q <= !rst_n;
+
+  reset_quiet :
+  assert property (@(posedge clk) !rst_n && reset_seen_q |->
+    !js_valid && (job_kill == 4'd0) && !rec_valid && !rec_done_valid && !fetch_alloc_valid &&
+      !fetch_ram_req && (rd_data_valid == 10'd0) && (slots_used == 3'd0) && (slot_state == 8'd0));
+
   // kill and configuration per slot
   genvar s;
   generate
@@ -241,5 +262,62 @@ bind hw_job hw_job_sva u_sva (
     .slots_used         (table_slots_used),
     .alloc_ptr          (u_slots.alloc_ptr_q[1:0]),
     .free_ptr           (u_slots.free_ptr_q[1:0]),
-    .slot_state         (u_slots.state_q)
+    .slot_state         (u_slots.state_q),
+    .fetch_ram_req      (fetch_ram_req),
+    .fetch_ram_grant    (fetch_ram_grant),
+    .fetch_ram_addr     (fetch_ram_addr),
+    .rd_data_valid      (rd_data_valid)
+);
+
+module hw_job_rr_sva #(
+    parameter WIDTH = 4
+) (
+    input wire             clk,
+    input wire             rst_n,
+    input wire [WIDTH-1:0] rr_request,
+    input wire             rr_advance,
+    input wire [WIDTH-1:0] rr_grant
+);
+
+  // one grant, to a requester, whenever any requests
+  rr_grant_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(rr_grant));
+
+  rr_grant_requested :
+  assert property (@(posedge clk) disable iff (!rst_n) (rr_grant & ~rr_request) == '0);
+
+  rr_grant_any :
+  assert property (@(posedge clk) disable iff (!rst_n) (rr_request != '0) == (rr_grant != '0));
+
+  // a requester that keeps asking is granted within one round of advancing grants
+  int wait_q[WIDTH];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int i = 0; i < WIDTH; i++) wait_q[i] <= 0;
+    end else begin
+      for (int i = 0; i < WIDTH; i++) begin
+        if (!rr_request[i] || rr_grant[i]) wait_q[i] <= 0;
+        else if (rr_advance) wait_q[i] <= wait_q[i] + 1;
+      end
+    end
+  end
+
+  generate
+    for (genvar i = 0; i < WIDTH; i++) begin : g_wait
+      rr_wait_bound :
+      assert property (@(posedge clk) disable iff (!rst_n) wait_q[i] < WIDTH);
+    end
+  endgenerate
+
+endmodule
+
+bind hw_job_rr hw_job_rr_sva #(
+    .WIDTH(WIDTH)
+) u_sva (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .rr_request(rr_request),
+    .rr_advance(rr_advance),
+    .rr_grant  (rr_grant)
 );

@@ -281,3 +281,79 @@ bind hw_job_wr hw_job_wr_sva u_sva (
     .bb_held_slot    (wr_bb_slot),
     .wr_busy         (wr_busy)
 );
+
+module hw_job_wbuf_sva #(
+    parameter HALF_BEATS = 32,
+    parameter HALF_W = 5
+) (
+    input wire            clk,
+    input wire            rst_n,
+    input wire [     3:0] job_kill,
+    input wire            burst_valid,
+    input wire            burst_ready,
+    input wire [    33:0] burst_addr,
+    input wire [  HALF_W:0] burst_beats,
+    input wire [     1:0] burst_slot,
+    input wire            burst_half,
+    input wire            burst_queued,
+    input wire            release_valid,
+    input wire            release_draining,
+    input wire            fill_both,
+    input wire            eoj_valid,
+    input wire            ovf_valid,
+    input wire [     3:0] buf_busy
+);
+
+  // a queued burst is offered until the writer takes it, unless its job is killed
+  burst_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    burst_valid && !burst_ready |=> job_kill[$past(
+      burst_slot
+  )] || (burst_valid && $stable(
+      {burst_addr, burst_beats, burst_slot, burst_half}
+  )));
+
+  burst_shape :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    burst_valid |-> burst_queued && (burst_beats != '0) && (burst_beats <= HALF_BEATS) &&
+      ({1'b0, burst_addr[5:0]} + {1'b0, burst_beats} <= 7'd64));
+
+  // one half fills at a time, and only a half being drained is released
+  fill_one :
+  assert property (@(posedge clk) disable iff (!rst_n) !fill_both);
+
+  release_drained :
+  assert property (@(posedge clk) disable iff (!rst_n) release_valid |-> release_draining);
+
+  // reset values, checked from the second edge of a reset, once the flops have been cleared
+  reg reset_seen_q = 1'b0;
+
+  always @(posedge clk) reset_seen_q <= !rst_n;
+
+  reset_quiet :
+  assert property (@(posedge clk) !rst_n && reset_seen_q |->
+    !burst_valid && !eoj_valid && !ovf_valid && (buf_busy == 4'd0));
+
+endmodule
+
+bind hw_job_wbuf hw_job_wbuf_sva #(
+    .HALF_BEATS(HALF_BEATS),
+    .HALF_W    (HALF_W)
+) u_sva (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .job_kill        (job_kill),
+    .burst_valid     (burst_valid),
+    .burst_ready     (burst_ready),
+    .burst_addr      (burst_addr),
+    .burst_beats     (burst_beats),
+    .burst_slot      (burst_slot),
+    .burst_half      (burst_half),
+    .burst_queued    (wb_state_q[burst_half] == HALF_QUEUED),
+    .release_valid   (release_valid),
+    .release_draining(wb_state_q[release_half] == HALF_DRAIN),
+    .fill_both       ((wb_state_q[0] == HALF_FILL) && (wb_state_q[1] == HALF_FILL)),
+    .eoj_valid       (eoj_valid),
+    .ovf_valid       (ovf_valid),
+    .buf_busy        (buf_busy)
+);
