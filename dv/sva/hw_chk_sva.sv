@@ -52,7 +52,9 @@ module hw_chk_sva #(
     input wire          pk_head_valid,
     input wire [   1:0] pk_head_slot,
     input wire          pk_push,
-    input wire          pk_push_ready
+    input wire          pk_push_ready,
+    input wire          trk_valid,
+    input wire          trk_pop
 );
 
   localparam [3:0] W_IDLE = 4'd0;
@@ -176,6 +178,19 @@ module hw_chk_sva #(
     end
   endgenerate
 
+  a_trk_pop :
+  assert property (@(posedge clk) disable iff (!rst_n) trk_pop |-> trk_valid);
+
+  // reset values, checked from the second edge of a reset, once the flops have been cleared
+  reg reset_seen_q = 1'b0;
+
+  always @(posedge clk) reset_seen_q <= !rst_n;
+
+  a_reset_quiet :
+  assert property (@(posedge clk) !rst_n && reset_seen_q |->
+      js_ready && !rd_req_valid && !oq_valid && !bp_valid && !tk_valid && !chk_err_valid &&
+      (chk_busy == 4'd0) && (pk_credit == 3'd4));
+
   // the walker takes jobs one at a time
   a_js_take :
   assert property (@(posedge clk) disable iff (!rst_n) js_valid && js_ready |=> !js_ready);
@@ -236,5 +251,7 @@ bind hw_chk hw_chk_sva #(
     .pk_head_valid   (pk_head_valid),
     .pk_head_slot    (pk_head_slot),
     .pk_push         (pk_push),
-    .pk_push_ready   (pk_push_ready)
+    .pk_push_ready   (pk_push_ready),
+    .trk_valid       (u_rd.trk_valid),
+    .trk_pop         (u_rd.rx_burst_end)
 );

@@ -54,7 +54,11 @@ module hw_dec_sva (
     input wire cmd_half,
     input wire op_valid_s1,
     input wire op_patched_s1,
-    input wire look_half_s1
+    input wire look_half_s1,
+    input wire queue_fetch_pending,
+    input wire [1:0] queue_hold_count,
+    input wire [19:0] credit_held,
+    input wire [1:0] slice_count
 );
 
   localparam QUEUE_DEPTH = 5'd16;
@@ -237,6 +241,31 @@ module hw_dec_sva (
   hold_overflow :
   assert property (@(posedge clk) disable iff (!rst_n) queue_landing |-> queue_hold_ready);
 
+  queue_stored_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) queue_stored <= QUEUE_DEPTH);
+
+  // every group in the queue holds a credit, and the per-slot counts also cover the output slice
+  wire [4:0] queue_held = queue_stored + {4'd0, queue_fetch_pending} + {3'd0, queue_hold_count};
+  wire [6:0] held_total = {2'd0, credit_held[0+:5]} + {2'd0, credit_held[5+:5]} +
+      {2'd0, credit_held[10+:5]} + {2'd0, credit_held[15+:5]};
+
+  credit_covers_queue :
+  assert property (@(posedge clk) disable iff (!rst_n) {1'b0, queue_held} <= {1'b0, credit_used});
+
+  credit_slot_total :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    held_total == {2'd0, credit_used} + {5'd0, slice_count});
+
+  // reset values, checked from the second edge of a reset, once the flops have been cleared
+  reg reset_seen_q = 1'b0;
+
+  always @(posedge clk) reset_seen_q <= !rst_n;
+
+  reset_quiet :
+  assert property (@(posedge clk) !rst_n && reset_seen_q |->
+    rc_ready && !dv_valid && !dec_err_valid && !rb_rd_en && !rb_release && (dec_busy == 4'd0) &&
+      (credit_used == 5'd0) && (queue_stored == 5'd0));
+
 endmodule
 
 bind hw_dec hw_dec_sva u_sva (
@@ -295,5 +324,9 @@ bind hw_dec hw_dec_sva u_sva (
     .cmd_half        (u_seq.cmd_half_q),
     .op_valid_s1     (u_seq.op_valid_s1),
     .op_patched_s1   (u_seq.op_patched_s1),
-    .look_half_s1    (u_patch.look_half_s1)
+    .look_half_s1    (u_patch.look_half_s1),
+    .queue_fetch_pending(u_queue.fetch_pending_q),
+    .queue_hold_count(u_queue.hold_count),
+    .credit_held     ({credit_held_q[3], credit_held_q[2], credit_held_q[1], credit_held_q[0]}),
+    .slice_count     ({1'b0, u_out_slice.out_valid_q} + {1'b0, !u_out_slice.spare_empty_q})
 );

@@ -169,6 +169,45 @@ module hw_flt_sva #(
   partial_below_beat :
   assert property (@(posedge clk) disable iff (!rst_n) acc_partial |-> acc_fill < 9'd64);
 
+  // reset values, checked from the second edge of a reset, once the flops have been cleared
+  reg reset_seen_q = 1'b0;
+
+  always @(posedge clk) reset_seen_q <= !rst_n;
+
+  reset_quiet :
+  assert property (@(posedge clk) !rst_n && reset_seen_q |->
+    dv_ready && rd_data_ready && !rd_req_valid && !ob_valid && !bb_valid && (flt_busy == 4'd0) &&
+      (acc_fill == 9'd0));
+
+endmodule
+
+module hw_flt_bmo_sva (
+    input wire        clk,
+    input wire        rst_n,
+    input wire [ 3:0] job_kill,
+    input wire        bm_valid,
+    input wire        bm_ready,
+    input wire [15:0] bm_select,
+    input wire [ 4:0] bm_count,
+    input wire [ 8:0] bm_row,
+    input wire [ 1:0] bm_slot,
+    input wire        bm_eoj
+);
+
+  // the bitmap side of the selector fork holds its entry until taken, unless its job is killed
+  bm_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    bm_valid && !bm_ready |=> job_kill[$past(
+      bm_slot
+  )] || (bm_valid && $stable(
+      {bm_select, bm_count, bm_row, bm_slot, bm_eoj}
+  )));
+
+  bm_shape :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    bm_valid |-> (bm_eoj ? (bm_count == 5'd0) : (bm_count <= 5'd16)) &&
+      ((bm_select >> bm_count) == 16'd0));
+
 endmodule
 
 bind hw_flt hw_flt_sva #(
@@ -209,4 +248,17 @@ bind hw_flt hw_flt_sva #(
     .acc_offset   (u_pack.rt_offset_s1),
     .acc_fill     (u_pack.acc_fill_q),
     .acc_partial  (u_pack.push_partial)
+);
+
+bind hw_flt_bmo hw_flt_bmo_sva u_sva (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .job_kill (job_kill),
+    .bm_valid (bm_valid),
+    .bm_ready (bm_ready),
+    .bm_select(bm_select),
+    .bm_count (bm_count),
+    .bm_row   (bm_row),
+    .bm_slot  (bm_slot),
+    .bm_eoj   (bm_eoj)
 );

@@ -47,7 +47,9 @@ module hw_hdr_sva (
     input wire       patch_ending,
     input wire       patch_ending_half,
     input wire       patch_idle,
-    input wire       win_eoj_pop
+    input wire       win_eoj_pop,
+    input wire       sb_ready,
+    input wire [4:0] slot_cmds_total
 );
 
   `include "hw_orc_defs.vh"
@@ -142,6 +144,23 @@ module hw_hdr_sva (
   a_win_consume :
   assert property (@(posedge clk) disable iff (!rst_n) {1'b0, win_consume} <= win_count);
 
+  // a half is issued only once written, and the per-slot command counts add up to the queue
+  a_issued_written :
+  assert property (@(posedge clk) disable iff (!rst_n) (half_issued_q & ~half_written_q) == 2'b00);
+
+  a_cmd_slots :
+  assert property (@(posedge clk) disable iff (!rst_n) slot_cmds_total == {2'b00, cmd_count});
+
+  // reset values, checked from the second edge of a reset, once the flops have been cleared
+  reg reset_seen_q = 1'b0;
+
+  always @(posedge clk) reset_seen_q <= !rst_n;
+
+  a_reset_quiet :
+  assert property (@(posedge clk) !rst_n && reset_seen_q |->
+    sb_ready && !rc_valid && !hdr_err_valid && !pt_wr_valid && (hdr_busy == 4'd0) &&
+      (cmd_count == 3'd0) && (win_count == 8'd0) && (half_owned_q == 2'b00));
+
   // errors
   a_err_code :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -154,4 +173,8 @@ module hw_hdr_sva (
 
 endmodule
 
-bind hw_hdr hw_hdr_sva u_sva (.*);
+bind hw_hdr hw_hdr_sva u_sva (
+    .*,
+    .slot_cmds_total({2'b00, slot_cmds_q[0]} + {2'b00, slot_cmds_q[1]} + {2'b00, slot_cmds_q[2]} +
+                     {2'b00, slot_cmds_q[3]})
+);

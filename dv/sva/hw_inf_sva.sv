@@ -24,7 +24,9 @@ module hw_inf_sva (
     input logic tk_out_valid,
     input logic [2:0] tk_out_engine,
     input logic [7:0] tk_held_q,
-    input logic [1:0] tk_held_slot_q[0:7]
+    input logic [1:0] tk_held_slot_q[0:7],
+    input logic inf_err_valid,
+    input logic [7:0] inf_err_code
 );
 
   localparam int ENGINES = 8;
@@ -64,6 +66,20 @@ module hw_inf_sva (
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(err_grant));
   a_err_grant_waiting :
   assert property (@(posedge clk) disable iff (!rst_n) (err_grant & ~en_err_valid) == '0);
+
+  a_err_code :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      inf_err_valid |-> inf_err_code inside {[8'h20 : 8'h2e]});
+
+  // reset values, checked from the second edge of a reset, once the flops have been cleared
+  logic reset_seen_q = 1'b0;
+
+  always_ff @(posedge clk) reset_seen_q <= !rst_n;
+
+  a_reset_quiet :
+  assert property (@(posedge clk) !rst_n && reset_seen_q |->
+      tk_ready && (inf_idle == '1) && (inf_busy == '0) && (rd_req_valid == '0) && (pl_valid == '0) &&
+      !inf_err_valid && (tk_held_q == '0));
 
   generate
     for (genvar e = 0; e < ENGINES; e++) begin : g_engine
@@ -128,7 +144,12 @@ module hw_inf_engine_sva (
     input logic cp_out_last,
     input logic [3:0] cp_out_count,
     input logic ln_last_pushed,
-    input logic ln_empty
+    input logic ln_empty,
+    input logic en_kill,
+    input logic en_err_valid,
+    input logic en_err_grant,
+    input logic [7:0] en_err_code,
+    input logic [31:0] en_err_soff
 );
 
   // the command fifo is never pushed full, nor popped empty
@@ -152,6 +173,15 @@ module hw_inf_engine_sva (
   a_idle_empty :
   assert property (@(posedge clk) disable iff (!rst_n) en_state_q == 2'd0 |-> ln_empty);
 
+  // an error report waits for its grant with its code and offset, unless the job is killed
+  a_err_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      en_err_valid && !en_err_grant && !en_kill |=> en_err_valid && $stable(
+      {en_err_code, en_err_soff}
+  ));
+  a_err_stopped :
+  assert property (@(posedge clk) disable iff (!rst_n) en_err_valid |-> en_state_q == 2'd2);
+
 endmodule
 
 module hw_inf_fetch_sva (
@@ -163,7 +193,14 @@ module hw_inf_fetch_sva (
     input logic fe_req_valid_q,
     input logic [4:0] fe_req_count_q,
     input logic rd_data_valid,
-    input logic fe_discard_q
+    input logic fe_discard_q,
+    input logic fe_start,
+    input logic fe_stop,
+    input logic fe_drop,
+    input logic fe_word_valid,
+    input logic fe_word_ready,
+    input logic [31:0] fe_word,
+    input logic [2:0] fe_word_bytes
 );
 
   // the input fifo holds every beat it asked for
@@ -177,6 +214,17 @@ module hw_inf_fetch_sva (
   a_req_counted :
   assert property (@(posedge clk) disable iff (!rst_n)
       fe_req_valid_q && !fe_discard_q |-> fe_outstanding_q >= {1'b0, fe_req_count_q});
+
+  // words to the decoder hold until taken; a start, stop or drop withdraws them
+  a_word_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fe_word_valid && !fe_word_ready && !fe_start && !fe_stop && !fe_drop |=>
+      fe_word_valid && $stable(
+      {fe_word, fe_word_bytes}
+  ));
+  a_word_bytes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fe_word_valid |-> fe_word_bytes inside {[3'd1 : 3'd4]});
 
 endmodule
 

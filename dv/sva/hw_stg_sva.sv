@@ -259,6 +259,34 @@ module hw_stg_sva #(
   assert property (@(posedge clk) disable iff (!rst_n)
       oq_head_valid && oq_head_dead && oq_head_done |-> rd_free || rd_pop);
 
+  // order queue occupancy, its pointers and the per-slot counts that drive busy
+  int oq_slot_total;
+
+  always_comb begin
+    oq_slot_total = 0;
+    for (int s = 0; s < 4; s++) oq_slot_total += int'(u_oq.oq_slot_count_q[s]);
+  end
+
+  a_oq_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (int'(u_oq.oq_count_q) <= OQ_DEPTH) && (oq_head_valid == (u_oq.oq_count_q != '0)) &&
+      (oq_ready == (int'(u_oq.oq_count_q) != OQ_DEPTH)));
+  a_oq_pointers :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      OQ_W'(u_oq.oq_tail_q - u_oq.oq_head_q) == OQ_W'(u_oq.oq_count_q));
+  a_oq_slots :
+  assert property (@(posedge clk) disable iff (!rst_n) oq_slot_total == int'(u_oq.oq_count_q));
+
+  // reset values, checked from the second edge of a reset, once the flops have been cleared
+  logic reset_seen_q = 1'b0;
+
+  always_ff @(posedge clk) reset_seen_q <= !rst_n;
+
+  a_reset_quiet :
+  assert property (@(posedge clk) !rst_n && reset_seen_q |->
+      oq_ready && (pl_ready == '0) && !sb_valid && !stg_err_valid && !stg_ecc_fixed &&
+      (stg_busy == '0) && (int'(pg_free_count) == PAGES) && (out_count == '0) && !oq_head_valid);
+
 endmodule
 
 bind hw_stg hw_stg_sva #(
