@@ -24,7 +24,10 @@ module hw_fifo_sva #(
   reg [WIDTH-1:0] model_mem[DEPTH];
   int pushed_q;
   int popped_q;
-  wire [DEPTH_W-1:0] pointer_gap = wr_ptr - rd_ptr;
+  int pointer_gap;
+
+  // some depths are not powers of two, so the gap is taken modulo the depth
+  always_comb pointer_gap = (int'(wr_ptr) - int'(rd_ptr) + DEPTH) % DEPTH;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -55,11 +58,9 @@ module hw_fifo_sva #(
   assert property (@(posedge clk) disable iff (!rst_n)
     (in_ready == (fifo_count != DEPTH)) && (out_valid == (fifo_count != 0)));
 
-  // full depths are not powers of two everywhere, so the gap is taken modulo the depth
   fifo_pointers :
   assert property (@(posedge clk) disable iff (!rst_n)
-    ((int'(pointer_gap) + DEPTH) % DEPTH) == (int'(fifo_count) % DEPTH)
-      && (wr_ptr < DEPTH) && (rd_ptr < DEPTH));
+    (pointer_gap == (int'(fifo_count) % DEPTH)) && (wr_ptr < DEPTH) && (rd_ptr < DEPTH));
 
   // every user pushes on a credit or a room check and never relies on in_ready to stall
   fifo_no_overflow :
