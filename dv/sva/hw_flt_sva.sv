@@ -196,8 +196,7 @@ module hw_flt_bmo_sva (
 
   // the bitmap side of the selector fork holds its entry until taken, unless its job is killed
   bm_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    bm_valid && !bm_ready |=> job_kill[$past(
+  assert property (@(posedge clk) disable iff (!rst_n) bm_valid && !bm_ready |=> job_kill[$past(
       bm_slot
   )] || (bm_valid && $stable(
       {bm_select, bm_count, bm_row, bm_slot, bm_eoj}

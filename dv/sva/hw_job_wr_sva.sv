@@ -292,7 +292,7 @@ module hw_job_wbuf_sva #(
     input wire            burst_valid,
     input wire            burst_ready,
     input wire [    33:0] burst_addr,
-    input wire [  HALF_W:0] burst_beats,
+    input wire [HALF_W:0] burst_beats,
     input wire [     1:0] burst_slot,
     input wire            burst_half,
     input wire            burst_queued,
