@@ -202,6 +202,9 @@ module hw_flt_bmo_sva (
       {bm_select, bm_count, bm_row, bm_slot, bm_eoj}
   )));
 
+  bm_stall_cover :
+  cover property (@(posedge clk) disable iff (!rst_n) bm_valid && !bm_ready);
+
   bm_shape :
   assert property (@(posedge clk) disable iff (!rst_n)
     bm_valid |-> (bm_eoj ? (bm_count == 5'd0) : (bm_count <= 5'd16)) &&

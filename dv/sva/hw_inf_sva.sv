@@ -179,6 +179,8 @@ module hw_inf_engine_sva (
       en_err_valid && !en_err_grant && !en_kill |=> en_err_valid && $stable(
       {en_err_code, en_err_soff}
   ));
+  c_err_wait :
+  cover property (@(posedge clk) disable iff (!rst_n) en_err_valid && !en_err_grant);
   a_err_stopped :
   assert property (@(posedge clk) disable iff (!rst_n) en_err_valid |-> en_state_q == 2'd2);
 
@@ -222,6 +224,8 @@ module hw_inf_fetch_sva (
       fe_word_valid && $stable(
       {fe_word, fe_word_bytes}
   ));
+  c_word_stall :
+  cover property (@(posedge clk) disable iff (!rst_n) fe_word_valid && !fe_word_ready);
   a_word_bytes :
   assert property (@(posedge clk) disable iff (!rst_n)
       fe_word_valid |-> fe_word_bytes inside {[3'd1 : 3'd4]});

@@ -183,6 +183,9 @@ module hw_job_sva (
       fetch_ram_addr
   ));
 
+  fetch_ram_wait_cover :
+  cover property (@(posedge clk) disable iff (!rst_n) fetch_ram_req && !fetch_ram_grant);
+
   // reset values, checked from the second edge of a reset, once the flops have been cleared
   reg reset_seen_q = 1'b0;
 

@@ -313,6 +313,9 @@ module hw_job_wbuf_sva #(
       {burst_addr, burst_beats, burst_slot, burst_half}
   )));
 
+  burst_stall_cover :
+  cover property (@(posedge clk) disable iff (!rst_n) burst_valid && !burst_ready);
+
   burst_shape :
   assert property (@(posedge clk) disable iff (!rst_n)
     burst_valid |-> burst_queued && (burst_beats != '0) && (burst_beats <= HALF_BEATS) &&
