@@ -60,7 +60,7 @@ module hw_fifo_sva #(
 
   fifo_pointers :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (pointer_gap == (int'(fifo_count) % DEPTH)) && (wr_ptr < DEPTH) && (rd_ptr < DEPTH));
+    (pointer_gap == (int'(fifo_count) % DEPTH)) && (int'(wr_ptr) < DEPTH) && (int'(rd_ptr) < DEPTH));
 
   // every user pushes on a credit or a room check and never relies on in_ready to stall
   fifo_no_overflow :
