@@ -19,6 +19,178 @@ Bound SystemVerilog checkers (``dv/sva``) carry the protocol rules of every hand
 FIFO and queue invariants of each unit and, at the top, the AXI4 and AXI4-Lite rules and
 the record order.
 
+Checkers
+--------
+
+Every checker is bound to its module in ``dv/sva`` and runs in every top-level build. The
+unit testbenches read the checkers of their own unit and of the library. The proofs in
+``dv/formal`` read none of these files, so the assertions added to them are checked in
+simulation only.
+
+The library checkers are bound to every instance. ``hw_fifo_sva`` compares each FIFO with a
+reference copy of its entries, kept by free-running push and pop counts, and checks the
+occupancy, the pointers, the flags, the output hold, a flush and the reset state. Every
+FIFO in the design is pushed only after a room or credit check, so a push while
+``in_ready`` is low is an error in every instance. ``hw_skid_sva`` checks the order and
+number of the two entries of a skid buffer and its reset state. The input side of a skid
+buffer is checked by the unit that drives it, because several producers withdraw the entry
+of a killed job.
+
+A valid signal is held until it is taken and its payload is stable, except where the job
+of the entry is killed (``job_kill``), which the consumer then discards. Reset values are
+checked from the second clock edge of a reset, because flops behind the reset synchronizer
+that start at a random value see no reset edge and are only cleared by the first rising
+edge. Each unit's ``reset_quiet`` assertion requires its valid, error and busy outputs to be
+low and its ready outputs that are backed by empty buffers to be high.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Interface or invariant
+     - Assertions
+     - File
+   * - register bus, AXI4-Lite
+     - ``a_lite_*``, ``lite_*``
+     - ``hw_orc_sva.sv``, ``hw_job_sva.sv``
+   * - memory port, AR and R
+     - ``a_ar_*``, ``a_r_hold``, ``ar_*``, ``r_*``, ``reads_limit``
+     - ``hw_orc_sva.sv``, ``hw_job_rd_sva.sv``
+   * - memory port, AW, W and B
+     - ``a_aw_*``, ``a_w_*``, ``aw_*``, ``w_*``, ``bursts_limit``
+     - ``hw_orc_sva.sv``, ``hw_job_wr_sva.sv``
+   * - job start ``js`` (hw_job to hw_chk)
+     - ``js_hold``, ``js_not_killed``, ``a_js_take``, ``a_js_idle``
+     - ``hw_job_sva.sv``, ``hw_chk_sva.sv``
+   * - read requests ``rd_req`` of every client
+     - ``a_rd_req_hold``, ``a_rd_hold``, ``rd_req_hold``, ``req_hold``, ``req_stable``
+     - ``hw_chk_sva.sv``, ``hw_inf_sva.sv``, ``hw_flt_sva.sv``, ``hw_job_rd_sva.sv``
+   * - read data ``rd_data`` and the stream room
+     - ``data_hold``, ``data_onehot``, ``data_not_killed``, ``fifo_no_overflow`` (hw_chk beat FIFO)
+     - ``hw_job_rd_sva.sv``, ``hw_fifo_sva.sv``
+   * - order queue ``oq`` (hw_chk to hw_stg)
+     - ``a_oq_hold``, ``a_oq_producer``
+     - ``hw_chk_sva.sv``, ``hw_stg_sva.sv``
+   * - staging lines ``pl`` (bypass and engines to hw_stg)
+     - ``a_bp_hold``, ``a_pl_hold``, ``a_ready_one``, ``a_ready_offered``
+     - ``hw_chk_sva.sv``, ``hw_inf_sva.sv``, ``hw_stg_sva.sv``
+   * - inflate tickets ``tk`` (hw_chk to hw_inf)
+     - ``a_tk_hold``, ``a_tk_idle``, ``a_tk_once``
+     - ``hw_chk_sva.sv``, ``hw_inf_sva.sv``
+   * - staged bytes ``sb`` (hw_stg to hw_hdr)
+     - ``a_sb_hold``, ``a_sb_stable``, ``a_sb_bytes``
+     - ``hw_stg_sva.sv``
+   * - run commands ``rc`` (hw_hdr to hw_dec)
+     - ``a_rc_hold``, ``rc_hold``, ``a_issue_written``
+     - ``hw_hdr_sva.sv``, ``hw_dec_sva.sv``
+   * - run buffer reads and releases ``rb``, patch writes ``pt_wr``
+     - ``release_with_read``, ``a_release_issued``, ``pt_*``, ``a_pt_owned``
+     - ``hw_dec_sva.sv``, ``hw_hdr_sva.sv``
+   * - decoded values ``dv`` (hw_dec to hw_flt)
+     - ``dv_hold``, ``dv_row_order``, ``dv_busy``
+     - ``hw_dec_sva.sv``, ``hw_flt_sva.sv``
+   * - output and bitmap beats ``ob``, ``bb`` (hw_flt to hw_job)
+     - ``ob_hold``, ``bb_hold``, ``partial_last``, ``bytes_total``
+     - ``hw_flt_sva.sv``
+   * - error reports of every unit
+     - ``a_err_code``, ``err_code``, ``a_err_once``, ``err_once``, ``a_err_pulse``
+     - unit checkers
+   * - kills and busy flags
+     - ``kill_until_clear``, ``kill_announced``, ``kill_doomed_only``, ``a_busy_state``
+     - ``hw_job_sva.sv``, ``hw_job_rd_sva.sv``, ``hw_job_table_sva.sv``, unit checkers
+   * - reset values of unit outputs
+     - ``reset_quiet``, ``a_reset_quiet``
+     - unit checkers
+   * - every FIFO (``hw_fifo``)
+     - ``fifo_*``
+     - ``hw_fifo_sva.sv``
+   * - every skid buffer (``hw_skid``, also inside ``hw_flt_slice`` and ``hw_job_slice``)
+     - ``out_hold``, ``out_order``, ``held_bound``, ``reset_empty``
+     - ``hw_skid_sva.sv``
+   * - hw_chk beat FIFO, burst tracker, line FIFO and credit
+     - ``a_bt_*``, ``a_trk_*``, ``a_line_overflow``, ``a_credit_bound``
+     - ``hw_chk_sva.sv``
+   * - hw_dec queue credits, output queue and hold registers
+     - ``credit_bound``, ``credit_covers_queue``, ``credit_slot_total``, ``queue_*``,
+       ``hold_overflow``
+     - ``hw_dec_sva.sv``
+   * - hw_flt slices (token, selector, compactor, output, bitmap-out)
+     - ``in_hold``, ``out_hold``, ``no_overflow``, ``head_busy``
+     - ``hw_flt_slice_sva.sv``
+   * - hw_flt selector fork to bitmap-out ``bm``
+     - ``bm_hold``, ``bm_shape``
+     - ``hw_flt_sva.sv``
+   * - hw_flt compactor, packer and bitmap-in buffer
+     - ``sl_hold``, ``pk_hold``, ``fill_bound``, ``buffer_*``, ``room_for_burst``
+     - ``hw_flt_compact_sva.sv``, ``hw_flt_sva.sv``, ``hw_flt_bmi_sva.sv``
+   * - hw_hdr command queue, command slice and buffer halves
+     - ``a_cmd_*``, ``a_push_written``, ``a_alloc_free``, ``a_issued_written``
+     - ``hw_hdr_sva.sv``
+   * - hw_hdr byte window
+     - ``a_win_count``, ``a_win_consume``
+     - ``hw_hdr_sva.sv``
+   * - hw_inf engine start and error grant
+     - ``a_start_one``, ``a_start_idle``, ``a_err_grant``, ``a_err_grant_waiting``,
+       ``a_err_hold``, ``a_err_stopped``
+     - ``hw_inf_sva.sv``
+   * - hw_inf fetch credit and fetch words ``fe_word``
+     - ``a_credit``, ``a_data_expected``, ``a_word_hold``, ``a_word_bytes``
+     - ``hw_inf_sva.sv``
+   * - hw_inf command FIFO and line assembler
+     - ``a_cmd_room``, ``a_cmd_pop``, ``a_line_room``, ``a_line_count``
+     - ``hw_inf_sva.sv``
+   * - hw_job descriptor reads from the ring RAM
+     - ``fetch_ram_hold``
+     - ``hw_job_sva.sv``
+   * - hw_job slot table, allocation and records
+     - ``alloc_*``, ``rec_*``, ``done_*``, ``slots_used_jobs``
+     - ``hw_job_sva.sv``, ``hw_job_table_sva.sv``
+   * - hw_job round-robin arbiters (read grant, delivery, write address)
+     - ``rr_grant_onehot``, ``rr_grant_requested``, ``rr_grant_any``, ``rr_wait_bound``
+     - ``hw_job_sva.sv``
+   * - hw_job landing slots, order FIFOs and output queue
+     - ``class_*``, ``order_*``, ``outq_overflow``, landing-slot assertions
+     - ``hw_job_rd_sva.sv``, ``hw_job_land_sva.sv``
+   * - hw_job write buffers, burst handshake to the write mux
+     - ``burst_hold``, ``burst_shape``, ``fill_one``, ``release_drained``
+     - ``hw_job_wr_sva.sv``
+   * - hw_job write queues and outstanding bursts
+     - ``wq_overflow``, ``wfifo_overflow``, ``bq_overflow``, ``internal_limit``
+     - ``hw_job_wr_sva.sv``
+   * - hw_stg order queue
+     - ``a_pop_nonempty``, ``a_oq_count``, ``a_oq_pointers``, ``a_oq_slots``
+     - ``hw_stg_sva.sv``
+   * - hw_stg pages, free list, line FIFO and banks
+     - ``a_page_*``, ``a_alloc_*``, ``a_free_*``, ``a_line_fifo_room``, ``a_bank_*``
+     - ``hw_stg_sva.sv``
+   * - hw_chk walker commands to the reader (``rq_start``, ``rq_stop``, ``rq_flush``,
+       ``rq_redirect``)
+     - none, one-cycle commands without a handshake
+     -
+   * - hw_inf code table starts and ends (``cd_*_start``, ``cl_*_done``, ``lp_long_*``)
+     - none, one-cycle commands without a handshake
+     -
+   * - hw_dec and hw_stg fixed-latency pipelines (``op_valid_s1`` to ``chk_valid_s8``,
+       ``rd_ram_valid_r1`` to ``ecc_line_valid_r4``)
+     - no back-pressure, so no hold rule; ``pt_write_apart``, ``a_bank_read`` and
+       ``a_line_fifo_room`` check their neighbours
+     - ``hw_dec_sva.sv``, ``hw_stg_sva.sv``
+   * - hw_hdr parser to patcher and unpacker (``list_valid``, ``step_valid``)
+     - no back-pressure; ``a_step_index``, ``a_pt_owned``, ``a_eoj_after_lists``
+     - ``hw_hdr_sva.sv``
+   * - hw_job write buffer end and overflow reports (``eoj_valid``, ``ovf_valid``)
+     - one-cycle reports, reset value only (``reset_quiet``)
+     - ``hw_job_wr_sva.sv``
+
+The new checkers were run on 81 top-level tests of the main build, which cover every unit,
+and on the three unit testbenches. One assertion was wrong and was corrected.
+``fifo_pointers`` first took the pointer gap in the pointer width, which wraps at a power of
+two, and fired on the FIFOs of depth 3, 7 and 10 (the write data FIFO, the read output queue
+and the inflate command FIFO). It now takes the gap modulo the depth. No assertion found a
+design fault. In those top-level runs no engine error report waited for its grant
+(``c_err_wait``), which the inflate unit testbench hit once, and these FIFOs never filled:
+the hw_chk line FIFO and burst tracker, the hw_hdr transition FIFO, the read order FIFOs and
+output queue, and the write address queue.
+
 Make targets
 ------------
 
@@ -433,8 +605,9 @@ than PASS, a time-out included, and prints the mode and depth of each task.
        chunk
      - k-induction
 
-Every proof is unbounded. The staging proof checks the assertions of its bound checker in
-``dv/sva``, so the top-level regression checks them in simulation too. The properties of
+Every proof is unbounded. The staging proof checks ``hw_stg_formal_check``, which carries
+the page and progress assertions of ``hw_stg_sva`` under the same names, so the top-level
+regression checks them in simulation too. The properties of
 the job table, read streamer and history copy proofs are written in their harnesses, and
 none of their assertion names appears in a bound checker.
 
