@@ -38,10 +38,11 @@ of a killed job.
 
 A valid signal is held until it is taken and its payload is stable, except where the job
 of the entry is killed (``job_kill``), which the consumer then discards. Reset values are
-checked from the second clock edge of a reset, because flops behind the reset synchronizer
-that start at a random value see no reset edge and are only cleared by the first rising
-edge. Each unit's ``reset_quiet`` assertion requires its valid, error and busy outputs to be
-low and its ready outputs that are backed by empty buffers to be high.
+checked by ``hw_reset_sva``, which every unit checker and both library checkers instantiate
+with the conditions that hold in reset: valid, error and busy outputs low, ready outputs
+backed by empty buffers high, and counters at their reset values. The check starts at the
+second clock edge of a reset, because flops behind the reset synchronizer that start at a
+random value see no reset edge and are only cleared by the first rising edge.
 
 .. list-table::
    :header-rows: 1
@@ -97,14 +98,14 @@ low and its ready outputs that are backed by empty buffers to be high.
    * - kills and busy flags
      - ``kill_until_clear``, ``kill_announced``, ``kill_doomed_only``, ``a_busy_state``
      - ``hw_job_sva.sv``, ``hw_job_rd_sva.sv``, ``hw_job_table_sva.sv``, unit checkers
-   * - reset values of unit outputs
-     - ``reset_quiet``, ``a_reset_quiet``
-     - unit checkers
+   * - reset values of unit outputs, FIFOs and skid buffers
+     - ``reset_quiet``
+     - ``hw_reset_sva.sv``, instanced in the unit and library checkers
    * - every FIFO (``hw_fifo``)
      - ``fifo_*``
      - ``hw_fifo_sva.sv``
    * - every skid buffer (``hw_skid``, also inside ``hw_flt_slice`` and ``hw_job_slice``)
-     - ``out_hold``, ``out_order``, ``held_bound``, ``reset_empty``
+     - ``out_hold``, ``out_order``, ``held_bound``, ``spare_behind_out``
      - ``hw_skid_sva.sv``
    * - hw_chk beat FIFO, burst tracker, line FIFO and credit
      - ``a_bt_*``, ``a_trk_*``, ``a_line_overflow``, ``a_credit_bound``
@@ -178,7 +179,7 @@ low and its ready outputs that are backed by empty buffers to be high.
      - no back-pressure; ``a_step_index``, ``a_pt_owned``, ``a_eoj_after_lists``
      - ``hw_hdr_sva.sv``
    * - hw_job write buffer end and overflow reports (``eoj_valid``, ``ovf_valid``)
-     - one-cycle reports, reset value only (``reset_quiet``)
+     - one-cycle reports, reset values only
      - ``hw_job_wr_sva.sv``
 
 The new checkers were run on 81 top-level tests of the main build, which cover every unit,

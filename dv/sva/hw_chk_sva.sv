@@ -181,15 +181,23 @@ module hw_chk_sva #(
   a_trk_pop :
   assert property (@(posedge clk) disable iff (!rst_n) trk_pop |-> trk_valid);
 
-  // reset values, checked from the second edge of a reset, once the flops have been cleared
-  reg reset_seen_q = 1'b0;
-
-  always @(posedge clk) reset_seen_q <= !rst_n;
-
-  a_reset_quiet :
-  assert property (@(posedge clk) !rst_n && reset_seen_q |->
-      js_ready && !rd_req_valid && !oq_valid && !bp_valid && !tk_valid && !chk_err_valid &&
-      (chk_busy == 4'd0) && (pk_credit == 3'd4));
+  // reset values
+  hw_reset_sva #(
+      .WIDTH(8)
+  ) u_reset (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .reset_state({
+        js_ready,
+        !rd_req_valid,
+        !oq_valid,
+        !bp_valid,
+        !tk_valid,
+        !chk_err_valid,
+        chk_busy == 4'd0,
+        pk_credit == 3'd4
+      })
+  );
 
   // the walker takes jobs one at a time
   a_js_take :

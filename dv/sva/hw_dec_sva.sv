@@ -256,15 +256,23 @@ module hw_dec_sva (
   assert property (@(posedge clk) disable iff (!rst_n)
     held_total == {2'd0, credit_used} + {5'd0, slice_count});
 
-  // reset values, checked from the second edge of a reset, once the flops have been cleared
-  reg reset_seen_q = 1'b0;
-
-  always @(posedge clk) reset_seen_q <= !rst_n;
-
-  reset_quiet :
-  assert property (@(posedge clk) !rst_n && reset_seen_q |->
-    rc_ready && !dv_valid && !dec_err_valid && !rb_rd_en && !rb_release && (dec_busy == 4'd0) &&
-      (credit_used == 5'd0) && (queue_stored == 5'd0));
+  // reset values
+  hw_reset_sva #(
+      .WIDTH(8)
+  ) u_reset (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .reset_state({
+        rc_ready,
+        !dv_valid,
+        !dec_err_valid,
+        !rb_rd_en,
+        !rb_release,
+        dec_busy == 4'd0,
+        credit_used == 5'd0,
+        queue_stored == 5'd0
+      })
+  );
 
 endmodule
 

@@ -79,14 +79,14 @@ module hw_fifo_sva #(
   fifo_flush_empty :
   assert property (@(posedge clk) disable iff (!rst_n) fifo_flush |=> fifo_count == 0);
 
-  // reset values, checked from the second edge of a reset, once the flops have been cleared
-  reg reset_seen_q = 1'b0;
-
-  always @(posedge clk) reset_seen_q <= !rst_n;
-
-  fifo_reset_empty :
-  assert property (@(posedge clk) !rst_n && reset_seen_q |->
-    (fifo_count == 0) && !out_valid && in_ready && (wr_ptr == 0) && (rd_ptr == 0));
+  // reset values
+  hw_reset_sva #(
+      .WIDTH(5)
+  ) u_reset (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .reset_state({fifo_count == 0, !out_valid, in_ready, wr_ptr == 0, rd_ptr == 0})
+  );
 
   fifo_full_cover :
   cover property (@(posedge clk) disable iff (!rst_n) fifo_count == DEPTH);

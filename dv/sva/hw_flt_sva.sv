@@ -169,15 +169,22 @@ module hw_flt_sva #(
   partial_below_beat :
   assert property (@(posedge clk) disable iff (!rst_n) acc_partial |-> acc_fill < 9'd64);
 
-  // reset values, checked from the second edge of a reset, once the flops have been cleared
-  reg reset_seen_q = 1'b0;
-
-  always @(posedge clk) reset_seen_q <= !rst_n;
-
-  reset_quiet :
-  assert property (@(posedge clk) !rst_n && reset_seen_q |->
-    dv_ready && rd_data_ready && !rd_req_valid && !ob_valid && !bb_valid && (flt_busy == 4'd0) &&
-      (acc_fill == 9'd0));
+  // reset values
+  hw_reset_sva #(
+      .WIDTH(7)
+  ) u_reset (
+      .clk(clk),
+      .rst_n(rst_n),
+      .reset_state({
+        dv_ready,
+        rd_data_ready,
+        !rd_req_valid,
+        !ob_valid,
+        !bb_valid,
+        flt_busy == 4'd0,
+        acc_fill == 9'd0
+      })
+  );
 
 endmodule
 

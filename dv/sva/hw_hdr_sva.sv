@@ -151,15 +151,23 @@ module hw_hdr_sva (
   a_cmd_slots :
   assert property (@(posedge clk) disable iff (!rst_n) slot_cmds_total == {2'b00, cmd_count});
 
-  // reset values, checked from the second edge of a reset, once the flops have been cleared
-  reg reset_seen_q = 1'b0;
-
-  always @(posedge clk) reset_seen_q <= !rst_n;
-
-  a_reset_quiet :
-  assert property (@(posedge clk) !rst_n && reset_seen_q |->
-    sb_ready && !rc_valid && !hdr_err_valid && !pt_wr_valid && (hdr_busy == 4'd0) &&
-      (cmd_count == 3'd0) && (win_count == 8'd0) && (half_owned_q == 2'b00));
+  // reset values
+  hw_reset_sva #(
+      .WIDTH(8)
+  ) u_reset (
+      .clk(clk),
+      .rst_n(rst_n),
+      .reset_state({
+        sb_ready,
+        !rc_valid,
+        !hdr_err_valid,
+        !pt_wr_valid,
+        hdr_busy == 4'd0,
+        cmd_count == 3'd0,
+        win_count == 8'd0,
+        half_owned_q == 2'b00
+      })
+  );
 
   // errors
   a_err_code :

@@ -71,15 +71,22 @@ module hw_inf_sva (
   assert property (@(posedge clk) disable iff (!rst_n)
       inf_err_valid |-> inf_err_code inside {[8'h20 : 8'h2e]});
 
-  // reset values, checked from the second edge of a reset, once the flops have been cleared
-  logic reset_seen_q = 1'b0;
-
-  always_ff @(posedge clk) reset_seen_q <= !rst_n;
-
-  a_reset_quiet :
-  assert property (@(posedge clk) !rst_n && reset_seen_q |->
-      tk_ready && (inf_idle == '1) && (inf_busy == '0) && (rd_req_valid == '0) && (pl_valid == '0) &&
-      !inf_err_valid && (tk_held_q == '0));
+  // reset values
+  hw_reset_sva #(
+      .WIDTH(7)
+  ) u_reset (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .reset_state({
+        tk_ready,
+        inf_idle == '1,
+        inf_busy == '0,
+        rd_req_valid == '0,
+        pl_valid == '0,
+        !inf_err_valid,
+        tk_held_q == '0
+      })
+  );
 
   generate
     for (genvar e = 0; e < ENGINES; e++) begin : g_engine

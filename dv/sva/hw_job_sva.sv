@@ -186,15 +186,24 @@ module hw_job_sva (
   fetch_ram_wait_cover :
   cover property (@(posedge clk) disable iff (!rst_n) fetch_ram_req && !fetch_ram_grant);
 
-  // reset values, checked from the second edge of a reset, once the flops have been cleared
-  reg reset_seen_q = 1'b0;
-
-  always @(posedge clk) reset_seen_q <= !rst_n;
-
-  reset_quiet :
-  assert property (@(posedge clk) !rst_n && reset_seen_q |->
-    !js_valid && (job_kill == 4'd0) && !rec_valid && !rec_done_valid && !fetch_alloc_valid &&
-      !fetch_ram_req && (rd_data_valid == 10'd0) && (slots_used == 3'd0) && (slot_state == 8'd0));
+  // reset values
+  hw_reset_sva #(
+      .WIDTH(9)
+  ) u_reset (
+      .clk(clk),
+      .rst_n(rst_n),
+      .reset_state({
+        !js_valid,
+        job_kill == 4'd0,
+        !rec_valid,
+        !rec_done_valid,
+        !fetch_alloc_valid,
+        !fetch_ram_req,
+        rd_data_valid == 10'd0,
+        slots_used == 3'd0,
+        slot_state == 8'd0
+      })
+  );
 
   // kill and configuration per slot
   genvar s;

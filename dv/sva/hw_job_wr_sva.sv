@@ -328,14 +328,14 @@ module hw_job_wbuf_sva #(
   release_drained :
   assert property (@(posedge clk) disable iff (!rst_n) release_valid |-> release_draining);
 
-  // reset values, checked from the second edge of a reset, once the flops have been cleared
-  reg reset_seen_q = 1'b0;
-
-  always @(posedge clk) reset_seen_q <= !rst_n;
-
-  reset_quiet :
-  assert property (@(posedge clk) !rst_n && reset_seen_q |->
-    !burst_valid && !eoj_valid && !ovf_valid && (buf_busy == 4'd0));
+  // reset values
+  hw_reset_sva #(
+      .WIDTH(4)
+  ) u_reset (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .reset_state({!burst_valid, !eoj_valid, !ovf_valid, buf_busy == 4'd0})
+  );
 
 endmodule
 

@@ -62,13 +62,14 @@ module hw_skid_sva #(
   assert property (@(posedge clk) disable iff (!rst_n)
     out_valid |-> out_data == model_mem[popped_q%2]);
 
-  // reset values, checked from the second edge of a reset, once the flops have been cleared
-  reg reset_seen_q = 1'b0;
-
-  always @(posedge clk) reset_seen_q <= !rst_n;
-
-  reset_empty :
-  assert property (@(posedge clk) !rst_n && reset_seen_q |-> !out_valid && in_ready);
+  // reset values
+  hw_reset_sva #(
+      .WIDTH(2)
+  ) u_reset (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .reset_state({!out_valid, in_ready})
+  );
 
   skid_full_cover :
   cover property (@(posedge clk) disable iff (!rst_n) spare_valid && out_valid && !out_ready);

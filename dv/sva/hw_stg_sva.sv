@@ -277,15 +277,24 @@ module hw_stg_sva #(
   a_oq_slots :
   assert property (@(posedge clk) disable iff (!rst_n) oq_slot_total == int'(u_oq.oq_count_q));
 
-  // reset values, checked from the second edge of a reset, once the flops have been cleared
-  logic reset_seen_q = 1'b0;
-
-  always_ff @(posedge clk) reset_seen_q <= !rst_n;
-
-  a_reset_quiet :
-  assert property (@(posedge clk) !rst_n && reset_seen_q |->
-      oq_ready && (pl_ready == '0) && !sb_valid && !stg_err_valid && !stg_ecc_fixed &&
-      (stg_busy == '0) && (int'(pg_free_count) == PAGES) && (out_count == '0) && !oq_head_valid);
+  // reset values
+  hw_reset_sva #(
+      .WIDTH(9)
+  ) u_reset (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .reset_state({
+        oq_ready,
+        pl_ready == '0,
+        !sb_valid,
+        !stg_err_valid,
+        !stg_ecc_fixed,
+        stg_busy == '0,
+        int'(pg_free_count) == PAGES,
+        out_count == '0,
+        !oq_head_valid
+      })
+  );
 
 endmodule
 

@@ -22,9 +22,10 @@ COCOTB_TEST_MODULES = test_hdr
 SIM_BUILD = $(SIM_DIR)
 VERILOG_SOURCES = $(wildcard $(RTL_DIR)/lib/*.v) $(addprefix $(RTL_DIR)/hdr/,$(shell cat $(RTL_DIR)/hdr/hw_hdr.f))
 VERILOG_SOURCES += $(SVA_DIR)/hw_hdr_sva.sv $(SVA_DIR)/hw_skid_sva.sv $(SVA_DIR)/hw_fifo_sva.sv \
-  $(SVA_DIR)/hw_error_cover.sv $(SVA_DIR)/hw_hdr_cover.sv
+  $(SVA_DIR)/hw_reset_sva.sv $(SVA_DIR)/hw_error_cover.sv $(SVA_DIR)/hw_hdr_cover.sv
 CUSTOM_COMPILE_DEPS = $(shell find $(RTL_DIR)/hdr $(RTL_DIR)/lib $(RTL_DIR)/include -type f) $(SVA_DIR)/hw_hdr_sva.sv \
-  $(SVA_DIR)/hw_skid_sva.sv $(SVA_DIR)/hw_fifo_sva.sv $(SVA_DIR)/hw_error_cover.sv $(SVA_DIR)/hw_hdr_cover.sv
+  $(SVA_DIR)/hw_skid_sva.sv $(SVA_DIR)/hw_fifo_sva.sv $(SVA_DIR)/hw_reset_sva.sv $(SVA_DIR)/hw_error_cover.sv \
+  $(SVA_DIR)/hw_hdr_cover.sv
 COMPILE_ARGS += -I$(RTL_DIR)/include
 # lint runs separately with -Wall, so warnings must not stop a simulation build
 COMPILE_ARGS += --assert --x-initial unique --x-assign unique -Wno-fatal

@@ -28,7 +28,7 @@ SIM_BUILD = $(SIM_DIR)
 
 # one module per file, so every file of the unit and the library is read
 VERILOG_SOURCES = $(wildcard $(RTL_DIR)/lib/*.v) $(wildcard $(RTL_DIR)/inf/*.v)
-VERILOG_SOURCES += $(wildcard $(SVA_DIR)/hw_inf_sva.sv $(SVA_DIR)/hw_skid_sva.sv $(SVA_DIR)/hw_fifo_sva.sv)
+VERILOG_SOURCES += $(wildcard $(SVA_DIR)/hw_inf_sva.sv $(SVA_DIR)/hw_skid_sva.sv $(SVA_DIR)/hw_fifo_sva.sv $(SVA_DIR)/hw_reset_sva.sv)
 VERILOG_SOURCES += $(SVA_DIR)/hw_error_cover.sv $(SVA_DIR)/hw_inf_cover.sv
 CUSTOM_COMPILE_DEPS = $(shell find $(RTL_DIR)/inf $(RTL_DIR)/lib $(RTL_DIR)/include -type f)
 COMPILE_ARGS += -I$(RTL_DIR)/include -I$(RTL_DIR)/inf

@@ -21,10 +21,10 @@ COCOTB_TOPLEVEL = hw_stg
 COCOTB_TEST_MODULES = test_stg
 SIM_BUILD = $(SIM_DIR)
 VERILOG_SOURCES = $(wildcard $(RTL_DIR)/lib/*.v) $(addprefix $(RTL_DIR)/stg/,$(shell cat $(RTL_DIR)/stg/hw_stg.f))
-VERILOG_SOURCES += $(SVA_DIR)/hw_stg_sva.sv $(SVA_DIR)/hw_fifo_sva.sv $(SVA_DIR)/hw_error_cover.sv \
-  $(SVA_DIR)/hw_stg_cover.sv
+VERILOG_SOURCES += $(SVA_DIR)/hw_stg_sva.sv $(SVA_DIR)/hw_fifo_sva.sv $(SVA_DIR)/hw_reset_sva.sv \
+  $(SVA_DIR)/hw_error_cover.sv $(SVA_DIR)/hw_stg_cover.sv
 CUSTOM_COMPILE_DEPS = $(shell find $(RTL_DIR)/stg $(RTL_DIR)/lib $(RTL_DIR)/include -type f) $(SVA_DIR)/hw_stg_sva.sv \
-  $(SVA_DIR)/hw_fifo_sva.sv $(SVA_DIR)/hw_error_cover.sv $(SVA_DIR)/hw_stg_cover.sv
+  $(SVA_DIR)/hw_fifo_sva.sv $(SVA_DIR)/hw_reset_sva.sv $(SVA_DIR)/hw_error_cover.sv $(SVA_DIR)/hw_stg_cover.sv
 COMPILE_ARGS += -I$(RTL_DIR)/include
 # lint runs separately with -Wall, so warnings must not stop a simulation build
 COMPILE_ARGS += --assert --x-initial unique --x-assign unique -Wno-fatal
