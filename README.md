@@ -167,7 +167,7 @@ Traces and full reasons are in *Headwater-ORC implementation* (Layout, Gate leve
 - `stg_ecc` was laid out before its corrected-word count gained a reset, and not again.
 - `hdr_parse` was laid out with an earlier revision of the layout settings and not again.
 - `make gate` job tests fail from x on the netlist of the older RTL, which left the slot widths unreset. The widths are now reset and the full netlist was not rebuilt.
-- Netlists are simulated with each cell inlined from its model, because 1.39 million instances did not compile in 8 GB.
+- Netlists are simulated with each cell inlined from its model, because 1.39 million instances of an earlier netlist did not compile in 8 GB.
 - Netlist `m_axi_wlast` and strobe-low bytes are x with no beat offered, because the write FIFO is not reset.
 - Three submodules pass the 40,000-cell partition aim, because their hardest logic lies in smaller modules.
 - A staging write award that finds no line is lost for that cycle, because awards are registered a cycle ahead so that `pl_ready` comes from a flop.
@@ -186,6 +186,9 @@ Traces and full reasons are in *Headwater-ORC implementation* (Layout, Gate leve
 - The hostile-input write check assumes that the windows of jobs in flight do not overlap, and the sweeps keep them apart.
 - A stored chunk in a zlib stream waits one read latency, because the walker reads 32 beats ahead at most.
 - A killed job's pages are freed only when its entries reach the head of the order queue, within the recovery target.
+- The inflate engines' error-report hold is exercised only by the inflate unit bench, because in the top-level runs no error report waited for its grant.
+- The hw_chk line FIFO and burst tracker, hw_hdr transition FIFO, read order FIFOs, read output queue and write address queue never fill in the top-level runs, so their full-side assertions are not exercised.
+- Abort-all took 4,507 cycles to idle with 1,500-cycle write responses (`test_stress`), because outstanding bursts must be answered; the 4,000-cycle target is set at 150 cycles.
 - M09 and M17 survive `make mutants`, waived because each changes a reset value that every job reloads.
 - hw_inf's spare ticket-slice register cover is never hit, because tickets go only to idle engines.
 - A killed command behind a live one in hw_dec's command slice waits until the live one is taken, because the slice is in order.
