@@ -619,12 +619,12 @@ The hostile-input sweeps and the fault campaign (``test_corrupt``), the edge tes
 run in the main build only. Planted faults outside hw_inf run on the build without inflate,
 which compiles faster, unless their tests need the engines.
 
-One ``.ci/run`` in a clean clone took 2,723 s, on the 8-core machine while two layouts
-ran beside it with seven threads between them (load average 16.8 over the run, at most
-22.1). Sampled every 20 s, the proofs ran from the first to the 32nd minute, the planted
-faults from the 18th to the 45th, and simulator builds and test runs throughout. The
-previous layout of the CI targets, one after another, took 55 minutes on an idle machine.
-The run time on an idle machine with the targets side by side has not been measured.
+One ``.ci/run`` in a clean clone took 2,922 s, on the 8-core machine while layouts (two or three
+at a time, up to 14 threads between them) and a gate-level simulation ran beside it. The run
+before it took 2,723 s beside two layouts with seven threads (load average 16.8, at most
+22.1), and sampled every 20 s it ran the proofs from the first to the 32nd minute, the
+planted faults from the 18th to the 45th, and simulator builds and test runs throughout.
+The run time on an idle machine has not been measured.
 
 Rate runs
 ~~~~~~~~~
@@ -690,8 +690,9 @@ arms return each state machine to idle from an encoding that no input can produc
 ``code_bits`` sizes the field extractors.
 
 The covers of the protocol checkers are printed beside the cover points and do not fail
-the target. One of them is never hit: the spare register of hw_inf's ticket slice (the ``hw_skid`` of width 123) is
-never filled. The chunk walker sends a ticket only to an engine reported idle, and the
+the target. Seven of them are never hit. The full covers of six ``hw_fifo`` instances are
+not reached, which are the FIFOs named under Checkers. The spare register of hw_inf's
+ticket slice (the ``hw_skid`` of width 123) is never filled. The chunk walker sends a ticket only to an engine reported idle, and the
 engine of a ticket held in the slice is idle (``hw_inf_sva``), so the head leaves in the
 cycle after it arrives. In ``test_inflate_four_jobs`` and
 ``test_inflate_engines_out_of_order`` each of the 35 tickets stayed one cycle at the head,

@@ -84,17 +84,19 @@ by `make rate`, and the inflate unit's by `make -C dv/unit/inf rate`.
 | failed job's record after detection | <= 4,000 cycles | 182 |
 | abort-all to idle | <= 4,000 cycles | 591 |
 
-Coverage of `rtl/` from `make coverage`, merged over the 136 top-level runs of the four
-builds and the three unit testbenches of the last `.ci/run`. The target is 90% of lines
-and of branches in every unit and every cover point hit, and every cover point was hit.
+Coverage of `rtl/` from `make coverage`, merged over the 164 top-level runs of the four
+builds and the three unit testbenches of the last `.ci/run`, in which 133 model tests, 33
+unit tests and 164 top-level tests passed with the bound checkers on every handshake, FIFO
+and skid slice. The target is 90% of lines and of branches in every unit and every cover
+point of the test plan hit, and every one was hit. Seven checker covers are not (listed).
 
 | Unit | Lines | Branches |
 | --- | --- | --- |
 | hw_job | 411 / 412 (99.8%) | 411 / 415 (99.0%) |
-| hw_chk | 178 / 182 (97.8%) | 218 / 223 (97.8%) |
+| hw_chk | 178 / 182 (97.8%) | 219 / 223 (98.2%) |
 | hw_inf | 572 / 576 (99.3%) | 552 / 555 (99.5%) |
 | hw_stg | 120 / 120 (100%) | 166 / 166 (100%) |
-| hw_hdr | 281 / 289 (97.2%) | 263 / 266 (98.9%) |
+| hw_hdr | 285 / 293 (97.3%) | 266 / 269 (98.9%) |
 | hw_dec | 67 / 67 (100%) | 125 / 125 (100%) |
 | hw_flt | 174 / 179 (97.2%) | 167 / 172 (97.1%) |
 | lib | 20 / 20 (100%) | 36 / 36 (100%) |
@@ -193,4 +195,4 @@ Traces and full reasons are in *Headwater-ORC implementation* (Layout, Gate leve
 - hw_inf's spare ticket-slice register cover is never hit, because tickets go only to idle engines.
 - A killed command behind a live one in hw_dec's command slice waits until the live one is taken, because the slice is in order.
 - Tickets take one more cycle to their engine, and would block the slice if the walker sent one to a busy engine.
-- One `.ci/run` took 2,723 s, past the half-hour aim, on the machine shared with two layouts (load 16.8); its time on an idle machine is not measured.
+- One `.ci/run` took 2,922 s, past the half-hour aim, on the machine shared with two or three layouts and a gate-level simulation; its time on an idle machine is not measured.
