@@ -325,10 +325,11 @@ beside another layout, a CI run and simulation, and its detailed routing left 7,
 2,078, 2,137, 200 and 2 violations after its first five iterations before it converged.
 
 ``stg_ecc`` was laid out before the corrected-word count and its slot were given a reset,
-and has not been laid out again. ``hdr_parse`` was laid out with an earlier revision of
-the settings: port budgets taken from the ideal clock edge, timing-driven global
-placement, and 20% utilization given on the command line. It has not been laid out again
-with the settings of the other partitions.
+and has not been laid out again. ``hdr_parse`` was laid out again on the present RTL, whose parser resets the first value
+of a run and its sign, with the settings of the other partitions. Its first layout, with
+port budgets taken from the ideal clock edge, timing-driven global placement and 20%
+utilization given on the command line, had given +232.4 ps of setup slack at the slow
+corner and +27.0 ps of hold.
 
 Partitions not laid out
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -423,32 +424,55 @@ Verilator compiled the 1.39 million cell instances of the earlier netlist within
 by the logic of its own model before compilation. ``make -C dv/gate cells`` checks each
 replacement against its model on every input of 0, 1 and x.
 
-Each test loads the compiled netlist in about 60 s and then simulates two to three cycles
-per second, so the two-job test from a known start took 17 minutes. Compiling each
-netlist build takes about two minutes and 5.4 GB. From the times of its steps a whole
-``make gate`` runs for about 40 minutes. It has not been run as a whole since the four-job
-and known-start tests were added.
+Each test loads the compiled netlist in about 60 s and then simulates one to three cycles
+per second, depending on the load of the machine. Compiling each netlist build takes about
+three minutes and 5.2 GB. CI does not run ``make gate``, because CI runs no synthesis.
 
 Full netlist
 ~~~~~~~~~~~~
 
-``test_gate_reset`` and ``test_gate_jobs_known_start`` pass. ``test_gate_jobs`` and
-``test_gate_four_jobs`` fail from an all-x start. The first output burst is written with
-every strobe set and nearly all data bits x, while the same jobs pass on the RTL in Icarus
-from the same start.
+The netlist of the present RTL (1,322,323 cells) passes every test of ``make gate``. The
+run took 154 minutes on the shared 8-core machine beside two or three layouts and
+a CI run, with a peak of 5.2 GB while compiling and 1.5 GB while simulating.
 
-The x enters in hw_flt_pack, whose offset register loads x at the first token. In the
-two-job test the widths of job slots 2 and 3, which are never written and not reset,
-reach it, and with those widths forced the packer output is known. With a job in every
-slot the x still appears, so something other than those widths carries x there too. The
-same two jobs pass when every register starts at 0 or 1 (one seed), which points to
-x-pessimism of the synthesized logic. The gate path of this netlist has not been traced.
-The slot widths and the other mode and format fields of ``hw_job_config`` are now reset,
-and the flops traced in the unit netlists below as well, but the full design has not been
-synthesized again, so these tests have not been repeated on the present RTL.
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Start
+     - Result
+     - Simulated cycles
+     - Run time (s)
+   * - ``test_gate_reset``
+     - all x
+     - passed
+     - 416
+     - 290
+   * - ``test_gate_jobs``
+     - all x
+     - passed, 59 write beats
+     - about 3,020
+     - 2,431
+   * - ``test_gate_four_jobs``
+     - all x
+     - passed, 64 write beats
+     - about 3,030
+     - 2,052
+   * - ``test_gate_jobs_known_start``
+     - 0 or 1, seed 1
+     - passed, 59 write beats
+     - about 3,010
+     - 3,982
+
+In both jobs tests from x no write data byte was x, including the bytes whose strobe is
+low. On the earlier netlist both tests failed from x, with the first output burst written
+with nearly every data bit x. That x entered at the packer's offset register through the
+unreset widths of job slots that had never held a job. In the hw_flt netlist the packer's
+row count also met x-pessimism of a single OA21x2 cell. The slot fields, the row count and
+the other flops traced in the unit netlists below are now reset.
 
 While no beat is offered, ``m_axi_wlast`` and the write data bytes whose strobe is low
-are x, because the write FIFO storage has no reset. AXI allows this, but a strict checker
+can be x, because the write FIFO storage has no reset. AXI allows this, but a strict checker
 downstream could flag it.
 
 Unit netlists

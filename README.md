@@ -137,7 +137,7 @@ out so far, of the 19 in `syn/Makefile`.
 
 | Partition | Cells | Cell area (um²) | Die (um²) | WC setup (ps) | WC hold (ps) | BC setup (ps) | BC hold (ps) | Minutes |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| `hdr_parse` | 6,074 | 652 | 3,147 | +232.4 | +27.0 | +766.0 | +44.0 | 41 |
+| `hdr_parse` | 6,428 | 680 | 3,153 | +200.9 | +86.1 | +746.0 | +38.6 | 37 |
 | `dec_delta0` | 18,499 | 2,005 | 24,210 | +354.3 | +97.8 | +1,264.8 | +49.7 | 37 |
 | `chk_walk` | 9,887 | 1,080 | 2,897 | +511.5 | +85.6 | +887.2 | +38.4 | 20 |
 | `inf_copy` | 18,102 | 15,348 | 38,672 | +440.9 | +59.8 | +863.9 | +14.9 | 164 |
@@ -149,14 +149,16 @@ out so far, of the 19 in `syn/Makefile`.
 | `job_config` | 9,037 | 1,205 | 9,961 | +1,565.2 | +99.1 | +1,831.5 | +46.8 | 29 |
 | `dec_run` | 15,264 | 1,851 | 9,597 | +382.8 | +69.8 | +1,295.1 | +46.6 | 42 |
 
-Gate-level checks of `make gate` on the netlist above, and of
-`make -C dv/gate unit UNIT=<unit>` on one unit's own netlist of the present RTL:
+Gate-level checks of `make gate` on the netlist above (Icarus, cells inlined from their
+models), and of `make -C dv/gate unit UNIT=<unit>` on one unit's own netlist inside the RTL
+of the rest. `make gate` took 154 minutes beside layouts and a CI run, and CI does not run it.
 
 | Check | Result |
 | --- | --- |
-| `test_gate_reset`, reset from x | passed |
-| `test_gate_jobs_known_start`, two jobs | passed, 3,008 cycles |
-| `test_gate_jobs` and `test_gate_four_jobs` from x | failed, x in the first output burst |
+| `test_gate_reset`, every register x, reset, control outputs for 400 cycles | passed, 290 s |
+| `test_gate_jobs`, a codec-none and a zlib job from x, against the model | passed, 2,431 s |
+| `test_gate_four_jobs`, four jobs from x with slow reads | passed, 2,052 s |
+| `test_gate_jobs_known_start`, two jobs with registers at 0 or 1 | passed, 3,982 s |
 | hw_job, hw_chk, hw_stg, hw_hdr, hw_dec and hw_flt netlists, both jobs tests from x | passed |
 
 ## Known issues
@@ -167,8 +169,6 @@ Traces and full reasons are in *Headwater-ORC implementation* (Layout, Gate leve
 - `make pnr` fails, because eight of the 19 partitions are not laid out: `stg_page`, `stg_oq`, `hdr_unpack`, `dec_merge`, `flt_compact`, `flt_pack`, `job_rd_land` and `job_wr` (time ran out).
 - `job_rd_land` was stopped in detailed routing at 12 GB, because beside another layout it left the machine without memory.
 - `stg_ecc` was laid out before its corrected-word count gained a reset, and not again.
-- `hdr_parse` was laid out with an earlier revision of the layout settings and not again.
-- `make gate` job tests fail from x on the netlist of the older RTL, which left the slot widths unreset. The widths are now reset and the full netlist was not rebuilt.
 - Netlists are simulated with each cell inlined from its model, because 1.39 million instances of an earlier netlist did not compile in 8 GB.
 - Netlist `m_axi_wlast` and strobe-low bytes are x with no beat offered, because the write FIFO is not reset.
 - Three submodules pass the 40,000-cell partition aim, because their hardest logic lies in smaller modules.
