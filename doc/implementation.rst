@@ -424,8 +424,8 @@ Verilator compiled the 1.39 million cell instances of the earlier netlist within
 by the logic of its own model before compilation. ``make -C dv/gate cells`` checks each
 replacement against its model on every input of 0, 1 and x.
 
-Each test loads the compiled netlist in about 60 s and then simulates one to three cycles
-per second, depending on the load of the machine. Compiling each netlist build takes about
+Each test loads the compiled netlist in about 60 s and then simulates two to three cycles
+per second on an idle machine and under one beside layouts. Compiling each netlist build takes about
 three minutes and 5.2 GB. CI does not run ``make gate``, because CI runs no synthesis.
 
 Full netlist
