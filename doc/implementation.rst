@@ -304,7 +304,7 @@ an unrouted net.
 Results
 ~~~~~~~
 
-Eleven of the 19 partitions are laid out, and their figures are given in *Headwater-ORC*,
+Twelve of the 19 partitions are laid out, and their figures are given in *Headwater-ORC*,
 section Results. Every one of them has every net routed and no routing violation at the
 end of detailed routing, and meets setup and hold at both corners. Cells and cell area
 include the buffers, hold cells and clock tree that the flow adds. The minutes are the
@@ -334,14 +334,23 @@ corner and +27.0 ps of hold.
 Partitions not laid out
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-The time ran out before eight partitions: ``stg_page``, ``stg_oq``, ``hdr_unpack``,
-``dec_merge``, ``flt_compact``, ``flt_pack``, ``job_rd_land`` and ``job_wr``.
-``job_rd_land`` was stopped in detailed routing at 12 GB, because beside the ``inf_copy``
-layout it left the machine without memory. hw_job has its job table and read requester
-laid out but not its landing buffer and writers. hw_flt has its predicate but not its
-compactor and packer, hw_stg lacks its page manager and order queue, hw_hdr its unpacker,
-and hw_dec its patch merge. In the full synthesis every path through
-these modules meets 3.0 ns at the slow corner, on data pins and without the port budget.
+The time ran out before seven partitions: ``stg_oq``, ``hdr_unpack``, ``dec_merge``,
+``flt_compact``, ``flt_pack``, ``job_rd_land`` and ``job_wr``. The last three pass 30,000
+cells, and a layout of that size needs the machine alone. hw_job has its job table and
+read requester laid out but not its landing buffer and writers. hw_flt has its predicate
+but not its compactor and packer, hw_stg its page manager but not its order queue, hw_hdr
+its parser but not its unpacker, and hw_dec its delta tree and running sum but not its
+patch merge. In the full synthesis every path through these modules meets 3.0 ns at the
+slow corner, on data pins and without the port budget.
+
+Three of them stopped in detailed routing. ``job_rd_land`` was stopped at 12 GB, because
+beside the ``inf_copy`` layout it left the machine without memory. ``dec_merge`` left
+11,672 violations after its first iteration and 4,083 at 90% of its second, at a peak of
+13.0 GB, and was stopped so that smaller partitions could route. ``flt_compact`` was
+stopped after its first iteration left 7,540 violations, when the machine ran short of
+memory beside two other layouts and a gate-level simulation. Each of their builds holds
+its global route, so that detailed routing can resume from it. ``stg_page`` was stopped
+once in the same way and completed on a later attempt from its global route.
 
 Before their layout, hw_stg_oq, hw_hdr_unpack, hw_dec_merge (``META_W=146``),
 hw_flt_compact, hw_flt_pack and hw_job_wr were synthesized on their own with

@@ -132,7 +132,7 @@ slack >= 0 at 3.0 ns is met.
 | total | 1,322,323 | 343 | +681.6 |
 
 Partitions laid out by `make -C syn pnr-<partition>`, the steps of `make pnr`. The target
-of slack >= 0 at 3.0 ns at both corners, with no routing violation, is met in all eleven laid
+of slack >= 0 at 3.0 ns at both corners, with no routing violation, is met in all twelve laid
 out so far, of the 19 in `syn/Makefile`.
 
 | Partition | Cells | Cell area (um²) | Die (um²) | WC setup (ps) | WC hold (ps) | BC setup (ps) | BC hold (ps) | Minutes |
@@ -148,6 +148,7 @@ out so far, of the 19 in `syn/Makefile`.
 | `job_rd_req` | 6,566 | 868 | 2,121 | +205.4 | +98.2 | +743.2 | +47.0 | 20 |
 | `job_config` | 9,037 | 1,205 | 9,961 | +1,565.2 | +99.1 | +1,831.5 | +46.8 | 29 |
 | `dec_run` | 15,264 | 1,851 | 9,597 | +382.8 | +69.8 | +1,295.1 | +46.6 | 42 |
+| `stg_page` | 24,093 | 3,301 | 8,139 | +419.2 | +81.9 | +800.9 | +41.7 | 76 |
 
 Gate-level checks of `make gate` on the netlist above (Icarus, cells inlined from their
 models), and of `make -C dv/gate unit UNIT=<unit>` on one unit's own netlist inside the RTL
@@ -166,7 +167,8 @@ of the rest. `make gate` took 154 minutes beside layouts and a CI run, and CI do
 Traces and full reasons are in *Headwater-ORC implementation* (Layout, Gate level),
 *Headwater-ORC microarchitecture* and *Verification plan* (Sign-off).
 
-- `make pnr` fails, because eight of the 19 partitions are not laid out: `stg_page`, `stg_oq`, `hdr_unpack`, `dec_merge`, `flt_compact`, `flt_pack`, `job_rd_land` and `job_wr` (time ran out).
+- `make pnr` fails, because seven of the 19 partitions are not laid out: `stg_oq`, `hdr_unpack`, `dec_merge`, `flt_compact`, `flt_pack`, `job_rd_land` and `job_wr` (time ran out; the last three pass 30,000 cells and need the machine alone).
+- `dec_merge` and `flt_compact` were stopped in detailed routing with 4,083 and 7,540 violations left, to free memory for partitions closer to the end.
 - `job_rd_land` was stopped in detailed routing at 12 GB, because beside another layout it left the machine without memory.
 - `stg_ecc` was laid out before its corrected-word count gained a reset, and not again.
 - Netlists are simulated with each cell inlined from its model, because 1.39 million instances of an earlier netlist did not compile in 8 GB.
