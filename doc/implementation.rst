@@ -350,7 +350,10 @@ beside the ``inf_copy`` layout it left the machine without memory. ``dec_merge``
 stopped after its first iteration left 7,540 violations, when the machine ran short of
 memory beside two other layouts and a gate-level simulation. Each of their builds holds
 its global route, so that detailed routing can resume from it. ``stg_page`` was stopped
-once in the same way and completed on a later attempt from its global route.
+once in the same way and completed on a later attempt from its global route. ``stg_page``
+and ``hdr_parse`` ran the flow steps of ``make -C syn pnr-<partition>`` with the same
+settings, but with detailed routing started as its own step, so that only one detailed
+route held its memory at a time.
 
 Before their layout, hw_stg_oq, hw_hdr_unpack, hw_dec_merge (``META_W=146``),
 hw_flt_compact, hw_flt_pack and hw_job_wr were synthesized on their own with
