@@ -72,6 +72,7 @@ class Bench:
         self.steps = 0
         self.stall_cycles = 0
         self.most_queued = 0
+        self.kills = 0
 
     async def reset(self):
         dut = self.dut
@@ -213,6 +214,7 @@ class Bench:
     def raise_kill(self, slot):
         job = self.slot_job[slot]
         self.kill |= 1 << slot
+        self.kills += 1
         if job is not None and job.kill_cycle is None:
             job.kill_cycle = self.cycle
         if self.parse_job is not None and self.parse_job.slot == slot:
@@ -335,6 +337,8 @@ class Bench:
                     assert group == (owner[1].length - 1) // 16, (
                         f"{owner[0].label}: half {half} released at group {group}")
                     self.half_owner[half] = None
+
+        self.most_queued = max(self.most_queued, int(dut.credit_used_q.value))
 
         # decoded values
         if int(dut.dv_valid.value) and int(dut.dv_ready.value):

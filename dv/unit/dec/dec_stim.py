@@ -4,7 +4,7 @@ from orcmodel import chunks
 from orcmodel.desc import CHUNK_LIMIT_MAX, Codec, Descriptor, Status
 from orcmodel.model import run_job
 from orcmodel.rlev2 import (FILLER_GAP, MASK64, WIDTHS, Encoder, RunType, closest_width, decode,
-                            packed_bytes, to_signed, unpack_bits, unzigzag)
+                            packed_bytes, patched_base_run, to_signed, unpack_bits, unzigzag)
 
 LANES = 16
 NARROW_ENTRY_MAX = 40
@@ -180,7 +180,7 @@ def make_job(rng, slot, bits, signed, data, count=None, style="zlib", label=""):
     count = len(decoded.words) if count is None else count
 
     # stored chunks, so that the stream offset of a run is its chunk's header offset
-    sizes = chunk_plan(rng, len(data), "single" if style == "single" else style)
+    sizes = chunk_plan(rng, len(data), style)
     stream = chunks.frame_stored(data, sizes)
     headers = []
     offset = 0
@@ -224,26 +224,10 @@ def make_job(rng, slot, bits, signed, data, count=None, style="zlib", label=""):
     return job
 
 
-def encoder(signed):
-    return Encoder(signed)
-
-
 def value_range(bits, signed):
     if signed:
         return -(1 << (bits - 1)), (1 << (bits - 1)) - 1
     return 0, (1 << bits) - 1
-
-
-def edge_value(rng, bits, signed):
-    low, high = value_range(bits, signed)
-    pick = rng.random()
-    if pick < 0.15:
-        return low
-    if pick < 0.3:
-        return high
-    if pick < 0.4:
-        return 0
-    return rng.randint(low, high)
 
 
 # runs whose values fit the job's output width
@@ -342,3 +326,28 @@ def random_run(rng, bits, signed):
     if pick < 0.8:
         return delta_run(rng, bits, signed, rng.choice([0, rng.randint(1, 31)]), count)
     return patched_run(rng, bits, signed, rng.randrange(28), max(count, 4))
+
+
+# patched-base runs with the patches placed by hand
+
+def patch_entries(patches, patch_width, gap_width):
+    """Gap and patch entries for (index, patch) pairs in index order, with fillers for wide gaps."""
+    entries = []
+    previous = 0
+    for index, patch in patches:
+        gap = index - previous
+        while gap > FILLER_GAP:
+            entries.append(FILLER_GAP << patch_width)
+            gap -= FILLER_GAP
+        assert gap < 1 << gap_width, f"gap {gap} does not fit {gap_width} bits"
+        entries.append(gap << patch_width | patch)
+        previous = index
+    return entries
+
+
+def placed_patched_run(rng, width, base, count, patch_width, gap_width, indices, base_bytes=None,
+                       patch=None):
+    diffs = [rng.getrandbits(width) for _ in range(count)]
+    patches = [(index, rng.getrandbits(patch_width) if patch is None else patch) for index in sorted(indices)]
+    entries = patch_entries(patches, patch_width, gap_width)
+    return patched_base_run(width, base, diffs, patch_width, gap_width, entries, base_bytes=base_bytes)

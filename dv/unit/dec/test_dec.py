@@ -46,3 +46,158 @@ async def test_run_kinds(dut):
             slot += 1
     await bench.run()
     finish(dut, bench, "run kinds")
+
+
+def delta_values(signed, bits):
+    """Hand-picked delta runs: zero, falling, wrapping and 64-bit extreme deltas."""
+    low, high = st.value_range(bits, signed)
+    top = 1 << 63
+    cases = []
+    for count in (1, 2, 3, 11, 16, 17, 33, 512):
+        cases += [([value] * count, None) for value in (low, high, 0)]
+    room = high - low
+    cases += [
+        ([5] * 40, 8),
+        ([high - 3 * index for index in range(min(300, room // 3 + 1))], None),
+        ([high - index * index for index in range(12)], None),
+        ([low + index for index in range(min(200, room + 1))], 2),
+        ([high - (index % 3 != 0) - 2 * index for index in range(min(100, room // 3))], 4),
+    ]
+    if bits == 64 and not signed:
+        cases += [
+            ([(MASK64 - 10 + 3 * index) & MASK64 for index in range(20)], None),
+            ([(MASK64 - 5 + index * index) & MASK64 for index in range(40)], 64),
+            ([(5 - 3 * index) & MASK64 for index in range(40)], None),
+            ([(7 - index * index) & MASK64 for index in range(33)], 64),
+            ([0, MASK64], None),
+            ([MASK64, 0, 1], None),
+            ([(index & 1) * top for index in range(64)], None),
+            ([0, top + 5, 5, top + 9, 17, 2], 64),
+            ([MASK64 - index for index in range(17)], 2),
+            ([top - 1, top, top + 1, MASK64, 0], 64),
+        ]
+    if bits == 64 and signed:
+        cases += [
+            ([top - 3 + index if top - 3 + index < top else index - 3 for index in range(10)], None),
+            ([-top + 2 - index if index < 3 else top - index + 2 for index in range(10)], None),
+            ([-top, top - 1], None),
+            ([top - 1, -top, top - 1, -top], 64),
+            ([-top + 7 * index for index in range(33)], None),
+            ([top - 1 - (1 << 40) * index for index in range(50)], None),
+            ([0, -1, top - 1, -top, 5], 64),
+        ]
+    return cases
+
+
+@cocotb.test()
+async def test_delta_edges(dut):
+    """Delta runs with zero, falling and wrapping deltas, 64-bit extremes and group edges."""
+    rng = random.Random(SEED + 1)
+    bench = Bench(dut, rng, ready=ready_random(0.7))
+    await bench.reset()
+    slot = 0
+    for bits, signed in [(64, False), (64, True), (8, True), (16, False), (32, True), (8, False)]:
+        runs = []
+        for values, width in delta_values(signed, bits):
+            runs.append(Encoder(signed).delta(values, width))
+        for count in (15, 16, 17, 31, 32, 33, 48, 49, 512):
+            for code in (0, 1, rng.randint(2, 31), 31):
+                runs.append(st.delta_run(rng, bits, signed, code, count))
+        # a delta run after each other kind, so the running sum must start again
+        for _ in range(6):
+            runs.append(st.patched_run(rng, bits, signed, rng.randrange(20), rng.randint(4, 40)))
+            runs.append(st.delta_run(rng, bits, signed, rng.randint(1, 31), rng.randint(3, 40)))
+            runs.append(st.short_repeat_run(rng, bits, signed, 8, 10))
+            runs.append(st.delta_run(rng, bits, signed, 0, rng.randint(3, 40)))
+        rng.shuffle(runs)
+        for part in (runs[:len(runs) // 2], runs[len(runs) // 2:]):
+            split_job(rng, bench, slot % 4, bits, signed, part, f"delta {bits}-bit {'signed' if signed else 'unsigned'}")
+            slot += 1
+    await bench.run()
+    finish(dut, bench, "delta edges")
+
+
+def patched_edges(rng, bits, signed):
+    top = 1 << 63
+    base = -(1 << 40) if signed else 1 << 20
+    runs = []
+    place = st.placed_patched_run
+
+    # patches on the first and last lane of groups, and on the first and last value
+    runs.append(place(rng, 6, base, 512, 12, 8, [0, 15, 16, 31, 32, 47, 48, 255, 256, 511]))
+    runs.append(place(rng, 3, base, 17, 9, 4, [15, 16]))
+    runs.append(place(rng, 5, base, 1, 7, 1, [0]))
+    runs.append(place(rng, 5, base, 16, 7, 4, [15]))
+
+    # every value of a group patched, with neighbours on both sides
+    runs.append(place(rng, 7, base, 64, 9, 5, [15] + list(range(16, 32)) + [32]))
+    runs.append(place(rng, 4, base, 48, 16, 6, list(range(32, 48))))
+
+    # 31 entries, so that the patches of one group straddle two list steps
+    indices = [2 * group * 16 + lane for group in range(7) for lane in (1, 9)]
+    indices += [14 * 16 + lane for lane in (0, 5, 10, 15)]
+    indices += [15 * 16 + 4 + 16 * step for step in range(13)]
+    runs.append(place(rng, 4, base, 512, 20, 8, indices))
+    indices = list(range(0, 31))
+    runs.append(place(rng, 2, base, 31, 24, 2, indices))
+    indices = list(range(9, 40))
+    runs.append(place(rng, 2, base, 40, 24, 5, indices))
+
+    # entries above 40 bits, written eight a step
+    runs.append(place(rng, 8, base, 512, 56, 8, sorted(rng.sample(range(512), 31))))
+    runs.append(place(rng, 8, base, 40, 40, 6, list(range(3, 34))))
+    runs.append(place(rng, 2, base, 64, 48, 5, [6, 7, 8, 9, 15, 16, 17, 31, 32, 63]))
+
+    # fillers leave holes in the steps, a patch of zero still takes its lane
+    runs.append(place(rng, 4, base, 512, 10, 8, [0, 300, 301, 511]))
+    runs.append(place(rng, 4, base, 512, 10, 8, [256, 257, 511], patch=0))
+    runs.append(place(rng, 4, base, 512, 10, 8, [510, 511]))
+
+    # empty lists, each on a half that held a long list
+    for _ in range(3):
+        runs.append(place(rng, 5, base, 200, 12, 8, sorted(rng.sample(range(200), 31))))
+        runs.append(st.direct_run(rng, bits, signed, 10, 40))
+        runs.append(place(rng, 5, base, 200, 12, 8, []))
+
+    # data at 64 bits shifts every patch out
+    runs.append(place(rng, 64, base, 40, 8, 8, [1, 2, 39]))
+    runs.append(place(rng, 56, base, 40, 8, 8, [0, 17, 33]))
+
+    # base sizes and signs, and the widest bases
+    for size in range(1, 9):
+        magnitude = rng.getrandbits(8 * size - 1)
+        runs.append(place(rng, 3, magnitude, 20, 2, 2, [1, 4], base_bytes=size))
+        if signed:
+            runs.append(place(rng, 3, -magnitude, 20, 2, 2, [1, 4], base_bytes=size))
+    if signed:
+        runs.append(place(rng, 4, -(top - 1), 40, 48, 8, [0, 39], base_bytes=8))
+        runs.append(place(rng, 1, top - 2, 40, 1, 1, [], base_bytes=8))
+    else:
+        runs.append(place(rng, 8, top - 1, 40, 48, 8, [3, 20], base_bytes=8))
+    return runs
+
+
+@cocotb.test()
+async def test_patched_edges(dut):
+    """Patched-base runs with patches on lane, group and list-step edges."""
+    rng = random.Random(SEED + 2)
+    bench = Bench(dut, rng, ready=ready_random(0.8), offer_delay=(0, 2), step_skip=0.2)
+    await bench.reset()
+    slot = 0
+    for signed in (False, True):
+        runs = patched_edges(rng, 64, signed)
+        for style in ("single", "zlib", "tiny"):
+            split_job(rng, bench, slot % 4, 64, signed, runs, f"patched edges {style}", style=style)
+            slot += 1
+        mixed = runs + [st.delta_run(rng, 64, signed, rng.randrange(32), rng.randint(3, 100))
+                        for _ in range(10)]
+        rng.shuffle(mixed)
+        split_job(rng, bench, slot % 4, 64, signed, mixed, "patched edges mixed")
+        slot += 1
+    for bits, signed in SETTINGS:
+        runs = [st.patched_run(rng, bits, signed, rng.randrange(28), rng.choice([4, 17, 512]))
+                for _ in range(12)]
+        split_job(rng, bench, slot % 4, bits, signed, runs, f"patched {bits}-bit")
+        slot += 1
+    await bench.run()
+    finish(dut, bench, "patched edges")
