@@ -201,3 +201,136 @@ async def test_patched_edges(dut):
         slot += 1
     await bench.run()
     finish(dut, bench, "patched edges")
+
+
+def random_runs(rng, bits, signed, number):
+    return [st.random_run(rng, bits, signed) for _ in range(number)]
+
+
+def clean_job(rng, bench, slot, label, runs=None, count_slack=False):
+    bits, signed = rng.choice(SETTINGS)
+    data = b"".join(random_runs(rng, bits, signed, rng.randint(1, 6)) if runs is None else runs)
+    return split_job(rng, bench, slot, bits, signed, [data], label, style=rng.choice(["single", "zlib", "tiny"]))
+
+
+def outside(rng, bits, signed):
+    """Values just outside the output width and at the 64-bit ends."""
+    top = 1 << 63
+    if signed:
+        return [1 << (bits - 1), -(1 << (bits - 1)) - 1, top - 1, -top, rng.randint(1 << (bits - 1), top - 1)]
+    return [1 << bits, (1 << bits) + 1, MASK64, rng.randint(1 << bits, MASK64)]
+
+
+def width_fault_run(rng, bits, signed, kind, position, count):
+    low, high = st.value_range(bits, signed)
+    bad = rng.choice(outside(rng, bits, signed))
+    encoder = Encoder(signed)
+    if kind == "direct":
+        values = st.pick_values(rng, low, high, count)
+        values[position] = bad
+        return encoder.direct(values)
+    if kind == "short repeat":
+        return encoder.short_repeat(bad, rng.randint(3, 10))
+    if kind == "patched":
+        # a base of -2^63 has no sign-magnitude form
+        bad = max(bad, -(1 << 63) + 1)
+        values = [low + rng.getrandbits(3) for _ in range(count)]
+        values[position] = bad if bad > high else high
+        values[(position + 1) % count] = low
+        if bad < low:
+            # a value below the output range becomes the base, and every other value a patch
+            values = [bad] + [low + rng.getrandbits(3) for _ in range(count - 1)]
+        return encoder.patched_base(values)
+    # a delta run that leaves the range at position
+    if rng.random() < 0.5:
+        values = [high + 1 - position + index for index in range(count)]
+    else:
+        values = [low - 1 + position - index for index in range(count)]
+    if not signed:
+        values = [value & MASK64 for value in values]
+    elif bits == 64:
+        values = [value - (1 << 64) if value >= 1 << 63 else value for value in values]
+    return encoder.delta(values, None if kind == "fixed delta" else 4)
+
+
+@cocotb.test()
+async def test_width_errors(dut):
+    """DEC_WIDTH on every run kind, output width and sign, then clean jobs in the same slots."""
+    rng = random.Random(SEED + 3)
+    bench = Bench(dut, rng, ready=ready_random(0.8))
+    await bench.reset()
+    slot = 0
+    for bits in (8, 16, 32):
+        for signed in (False, True):
+            for kind in ("direct", "short repeat", "patched", "delta", "fixed delta"):
+                for position, count in ((0, 20), (15, 40), (16, 17), (17, 33), (511, 512), (rng.randrange(100), 100)):
+                    lead = random_runs(rng, bits, signed, rng.randint(0, 3))
+                    run = width_fault_run(rng, bits, signed, kind, position, count)
+                    tail = random_runs(rng, bits, signed, rng.randint(0, 2))
+                    data = b"".join(lead + [run] + tail)
+                    job = st.make_job(rng, slot % 4, bits, signed, data, label=f"{kind} {bits}-bit width fault")
+                    if rng.random() < 0.4 and job.error is not None:
+                        # at the count the count check wins, one past it the width check
+                        count = job.fault_row + rng.choice([0, 1])
+                        job = st.make_job(rng, slot % 4, bits, signed, data, count=count,
+                                          label=f"{kind} {bits}-bit width fault, count {count}")
+                    assert job.error is not None, f"{job.label}: no fault in the stimulus"
+                    bench.add(job)
+                    slot += 1
+                    if rng.random() < 0.5:
+                        clean_job(rng, bench, slot % 4, "after a width fault")
+                        slot += 1
+    await bench.run()
+    codes = {job.error[0] for job in bench.jobs if job.error is not None}
+    assert codes == {0x50, 0x51}, f"codes raised: {sorted(codes)}"
+    finish(dut, bench, "width errors")
+
+
+@cocotb.test()
+async def test_count_errors(dut):
+    """Counts on lane, group and run edges, above and below the values, and empty streams."""
+    rng = random.Random(SEED + 4)
+    bench = Bench(dut, rng, ready=ready_random(0.8))
+    await bench.reset()
+    slot = 0
+
+    def add(bits, signed, runs, count, label):
+        nonlocal slot
+        job = st.make_job(rng, slot % 4, bits, signed, b"".join(runs), count=count,
+                          style=rng.choice(["single", "zlib", "tiny"]), label=label)
+        bench.add(job)
+        slot += 1
+        return job
+
+    kinds = {
+        "short repeat": lambda bits, signed: st.short_repeat_run(rng, bits, signed, rng.randint(1, 8), 10),
+        "fixed delta": lambda bits, signed: st.delta_run(rng, bits, signed, 0, rng.randint(3, 40)),
+        "delta": lambda bits, signed: st.delta_run(rng, bits, signed, rng.randint(1, 31), rng.randint(3, 80)),
+        "direct": lambda bits, signed: st.direct_run(rng, bits, signed, rng.randrange(32), rng.randint(1, 80)),
+        "patched": lambda bits, signed: st.patched_run(rng, bits, signed, rng.randrange(20), rng.randint(4, 80)),
+    }
+    for bits, signed in SETTINGS:
+        runs = random_runs(rng, bits, signed, 3)
+        total = len(st.make_job(rng, 0, bits, signed, b"".join(runs)).words)
+        for count in sorted({0, 1, 15, 16, 17, 31, 32, 33, total - 1, total, total + 1, total + 16,
+                             rng.randrange(total), (1 << 32) - 1}):
+            add(bits, signed, runs, count, f"count {count} of {total}")
+
+        # the count reached exactly at the end of a run, then each kind of run
+        for kind, make in kinds.items():
+            lead = random_runs(rng, bits, signed, rng.randint(1, 2))
+            reached = len(st.make_job(rng, 0, bits, signed, b"".join(lead)).words)
+            add(bits, signed, lead + [make(bits, signed)], reached, f"count reached before a {kind} run")
+            add(bits, signed, [make(bits, signed)] + lead, None, f"{kind} run first")
+            add(bits, signed, lead + [make(bits, signed)], reached + 1 + 1000, f"short after a {kind} run")
+        clean_job(rng, bench, slot % 4, "after count faults")
+        slot += 1
+
+    # empty streams
+    for count in (0, 1, 16, (1 << 32) - 1):
+        add(64, False, [], count, f"empty stream, count {count}")
+    add(8, True, [], 0, "empty stream, count 0")
+    await bench.run()
+    codes = {job.error[0] for job in bench.jobs if job.error is not None}
+    assert codes == {0x51, 0x52}, f"codes raised: {sorted(codes)}"
+    finish(dut, bench, "count errors")
