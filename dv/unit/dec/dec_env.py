@@ -73,10 +73,16 @@ class Bench:
         self.stall_cycles = 0
         self.most_queued = 0
         self.kills = 0
+        self.kill_places = {"issuing": 0, "mid-run": 0, "queued": 0, "behind a live one": 0,
+                            "list step": 0}
+        self.idle_checks = []
 
-    async def reset(self):
+    async def reset(self, start_clock=True):
         dut = self.dut
-        cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
+        if start_clock:
+            cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
+        else:
+            await FallingEdge(dut.clk)
         dut.rst_n.value = 0
         for name in ("rc_valid", "rc_slot", "rc_type", "rc_len", "rc_half", "rc_first", "rc_delta",
                      "rc_fixed", "rc_eoj", "rc_soff", "rc_doff", "rb_rd_data", "pt_wr_valid",
@@ -126,6 +132,7 @@ class Bench:
             job, command, steps = self.prep
             self.prep = None
             if steps and job.kill_cycle == self.cycle and self.rng.random() < 0.5:
+                self.kill_places["list step"] += 1
                 return (command.half, len(steps) == len(command.steps), steps.pop(0))
             return None
 
@@ -215,6 +222,7 @@ class Bench:
         job = self.slot_job[slot]
         self.kill |= 1 << slot
         self.kills += 1
+        self.probe_kill(slot)
         if job is not None and job.kill_cycle is None:
             job.kill_cycle = self.cycle
         if self.parse_job is not None and self.parse_job.slot == slot:
@@ -235,6 +243,18 @@ class Bench:
             owner = self.half_owner[half]
             if owner is not None and owner[0].slot == slot:
                 self.half_free.append(half)
+
+    def probe_kill(self, slot):
+        # where the killed slot's commands sit in the run slice
+        seq = self.dut.u_seq
+        head = int(seq.cmd_valid_q.value) and int(seq.cmd_slot_q.value) == slot
+        spare = seq.u_run_slice
+        token = spare.spare_data_q
+        queued = not int(spare.spare_empty_q.value) and int(token.value) >> (len(token) - 2) == slot
+        self.kill_places["issuing"] += head
+        self.kill_places["mid-run"] += head and int(seq.cmd_group_q.value) != 0
+        self.kill_places["queued"] += queued
+        self.kill_places["behind a live one"] += queued and not head
 
     def drive_kill(self):
         for half in self.half_free:
@@ -348,8 +368,12 @@ class Bench:
         if int(dut.dec_err_valid.value):
             self.error()
 
-        # teardown
+        # teardown, and no busy slot after a job has ended
         busy = int(dut.dec_busy.value)
+        for slot, cycle in self.idle_checks:
+            if cycle == self.cycle and self.slot_job[slot] is None:
+                assert not busy >> slot & 1, f"slot {slot} busy one cycle after its end of job"
+        self.idle_checks = [(slot, cycle) for slot, cycle in self.idle_checks if cycle > self.cycle]
         for slot in range(SLOTS):
             if (self.kill >> slot & 1 and not busy >> slot & 1 and slot not in self.kill_at
                     and not self.parser_holds(slot)):
@@ -372,6 +396,7 @@ class Bench:
             job.state = "done"
             job.end_cycle = self.cycle
             self.slot_job[slot] = None
+            self.idle_checks.append((slot, self.cycle + 1))
             return
         assert row == job.next_row, f"{job.label}: row {row}, want {job.next_row}"
         assert 1 <= count <= LANES, f"{job.label}: {count} values in a token"

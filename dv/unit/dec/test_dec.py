@@ -334,3 +334,134 @@ async def test_count_errors(dut):
     codes = {job.error[0] for job in bench.jobs if job.error is not None}
     assert codes == {0x51, 0x52}, f"codes raised: {sorted(codes)}"
     finish(dut, bench, "count errors")
+
+
+def long_runs(rng, bits, signed, number):
+    runs = []
+    for _ in range(number):
+        pick = rng.random()
+        if pick < 0.3:
+            runs.append(st.direct_run(rng, bits, signed, rng.randrange(32), 512))
+        elif pick < 0.55:
+            runs.append(st.delta_run(rng, bits, signed, rng.choice([0, rng.randint(1, 31)]), 512))
+        elif pick < 0.85:
+            runs.append(st.patched_run(rng, bits, signed, rng.randrange(24), 512))
+        else:
+            runs.append(st.short_repeat_run(rng, bits, signed, rng.randint(1, 8), 10))
+    return runs
+
+
+@cocotb.test()
+async def test_kill_mid_run(dut):
+    """Kills while a job's runs are issued, beside live jobs, and the jobs that reuse the slots."""
+    rng = random.Random(SEED + 5)
+    bench = Bench(dut, rng, ready=ready_random(0.6), offer_delay=(0, 3))
+    await bench.reset()
+    for number in range(28):
+        bits, signed = rng.choice(SETTINGS)
+        job = split_job(rng, bench, number % 4, bits, signed, long_runs(rng, bits, signed, rng.randint(1, 4)),
+                        f"long runs {number}")
+        if number % 2 == 0:
+            job.kill_after = rng.choice([("tokens", rng.randint(0, 40)), ("cycles", rng.randint(0, 120))])
+    await bench.run()
+    killed = sum(job.state == "killed" for job in bench.jobs)
+    dut._log.info("kills: %s", bench.kill_places)
+    assert killed >= 10 and bench.kill_places["mid-run"] >= 3, f"{killed} jobs killed, {bench.kill_places}"
+    finish(dut, bench, f"kill mid-run ({killed} killed)")
+
+
+@cocotb.test()
+async def test_kill_queue(dut):
+    """Kills of jobs with commands queued in hw_dec, behind live ones and during patch lists."""
+    rng = random.Random(SEED + 6)
+    bench = Bench(dut, rng, ready=ready_bursts(3, 60), step_skip=0.5)
+    await bench.reset()
+    for number in range(60):
+        bits, signed = rng.choice(SETTINGS)
+        pick = number % 4
+        if pick == 0:
+            # short repeats and fixed deltas, which use no half
+            runs = [st.short_repeat_run(rng, bits, signed, rng.randint(1, 8), rng.randint(3, 10))
+                    if rng.random() < 0.5 else st.delta_run(rng, bits, signed, 0, rng.randint(3, 64))
+                    for _ in range(rng.randint(4, 12))]
+        elif pick == 1:
+            runs = [st.patched_run(rng, bits, signed, rng.randrange(24), rng.randint(4, 512))
+                    for _ in range(rng.randint(2, 5))]
+        else:
+            runs = random_runs(rng, bits, signed, rng.randint(2, 10))
+        job = split_job(rng, bench, number % 4, bits, signed, runs, f"queued {number}")
+        if rng.random() < 0.6:
+            job.kill_after = rng.choice([("commands", 1), ("commands", rng.randint(0, 4)), ("cycles", rng.randint(0, 30))])
+    await bench.run(max_cycles=300000)
+    killed = sum(job.state == "killed" for job in bench.jobs)
+    dut._log.info("kills: %s", bench.kill_places)
+    assert killed >= 15 and bench.kill_places["queued"] >= 3 and bench.kill_places["behind a live one"] >= 2, (
+        f"{killed} jobs killed, {bench.kill_places}")
+    finish(dut, bench, f"kill queue ({killed} killed)")
+
+
+@cocotb.test()
+async def test_backpressure(dut):
+    """Random and long stalls on dv, with the queue credits used up."""
+    rng = random.Random(SEED + 7)
+    figures = []
+    for number, ready in enumerate((ready_random(0.15), ready_bursts(4, 80), ready_random(0.5))):
+        bench = Bench(dut, rng, ready=ready, offer_delay=(0, 1))
+        await bench.reset(start_clock=number == 0)
+        for number in range(10):
+            bits, signed = rng.choice(SETTINGS)
+            split_job(rng, bench, number % 4, bits, signed, random_runs(rng, bits, signed, rng.randint(2, 12)),
+                      f"stalled {number}")
+        await bench.run(max_cycles=300000)
+        assert bench.most_queued == 16, f"at most {bench.most_queued} groups queued"
+        figures.append(f"{bench.cycle} cycles, {bench.stall_cycles} stalled")
+        finish(dut, bench, "backpressure")
+    dut._log.info("backpressure runs: %s", "; ".join(figures))
+
+
+@cocotb.test()
+async def test_back_to_back(dut):
+    """Jobs with different widths, signs and counts, started back to back on all four slots."""
+    rng = random.Random(SEED + 8)
+    bench = Bench(dut, rng, ready=lambda bench: True)
+    await bench.reset()
+    for number in range(48):
+        bits, signed = SETTINGS[number % len(SETTINGS)] if number < 16 else rng.choice(SETTINGS)
+        runs = random_runs(rng, bits, signed, rng.randint(0, 8))
+        data = b"".join(runs)
+        total = len(st.make_job(rng, 0, bits, signed, data).words)
+        count = rng.choice([total] * 6 + [max(total - 1, 0), total + 1])
+        slot = number % 4 if number < 24 else rng.randrange(4)
+        bench.add(st.make_job(rng, slot, bits, signed, data, count=count, style=rng.choice(["single", "zlib"]),
+                              label=f"job {number}"))
+    await bench.run()
+    finish(dut, bench, "back to back")
+
+
+@cocotb.test()
+async def test_random_mix(dut):
+    """Random runs, settings, counts, faults, kills and stalls together."""
+    rng = random.Random(SEED + 9)
+    bench = Bench(dut, rng, ready=ready_bursts(12, 6), offer_delay=(0, 4), step_skip=0.2)
+    await bench.reset()
+    for number in range(160):
+        bits, signed = rng.choice(SETTINGS)
+        runs = random_runs(rng, bits, signed, rng.randint(0, 10))
+        if rng.random() < 0.15:
+            position = rng.randrange(40)
+            runs.insert(rng.randint(0, len(runs)),
+                        width_fault_run(rng, max(8, bits // 2), signed, "direct", position, 40))
+        data = b"".join(runs)
+        total = len(st.make_job(rng, 0, bits, signed, data).words)
+        count = rng.choice([total] * 8 + [rng.randint(0, total), total + rng.randint(1, 20)])
+        job = st.make_job(rng, rng.randrange(4), bits, signed, data, count=count,
+                          style=rng.choice(["single", "zlib", "tiny"]), label=f"mixed {number}")
+        if rng.random() < 0.2:
+            job.kill_after = rng.choice([("tokens", rng.randint(0, 30)), ("cycles", rng.randint(0, 200)),
+                                         ("commands", rng.randint(0, 6))])
+        bench.add(job)
+    await bench.run(max_cycles=400000)
+    outcomes = {state: sum(job.state == state for job in bench.jobs) for state in ("done", "killed")}
+    faults = sum(job.error is not None for job in bench.jobs)
+    dut._log.info("random mix: %s, %d with a fault, kills %s", outcomes, faults, bench.kill_places)
+    finish(dut, bench, "random mix")
