@@ -337,6 +337,7 @@ class Bench:
                 self.presented = None
                 command.taken = True
                 job.sent += 1
+                job.accepts.append(self.cycle)
                 self.accepted += 1
 
         # buffer reads and releases
@@ -348,14 +349,16 @@ class Bench:
                 job, command = owner
                 assert command.half == half and command.taken, (
                     f"{job.label}: half {half} read before its command was taken")
-                assert 16 * group < command.length, (
-                    f"{job.label}: group {group} read for a run of {command.length} values")
+                assert group == command.groups_read, (
+                    f"{job.label}: group {group} of half {half} read, want {command.groups_read}")
+                command.groups_read += 1
             self.read_data = self.buffer[half][group]
-            if int(dut.rb_release.value):
-                assert int(dut.rb_release_half.value) == half
-                if owner is not None:
-                    assert group == (owner[1].length - 1) // 16, (
-                        f"{owner[0].label}: half {half} released at group {group}")
+            release = int(dut.rb_release.value)
+            if owner is not None:
+                last = group == (owner[1].length - 1) // 16
+                assert release == last, f"{owner[0].label}: release {release} with group {group} of half {half}"
+                if release:
+                    assert int(dut.rb_release_half.value) == half
                     self.half_owner[half] = None
 
         self.most_queued = max(self.most_queued, int(dut.credit_used_q.value))
@@ -447,6 +450,7 @@ class Bench:
         assert int(dut.dec_busy.value) == 0, f"busy {int(dut.dec_busy.value):#x} after the last job"
         assert not int(dut.dv_valid.value), "token left over"
         assert not int(dut.rb_rd_en.value), "buffer read after the last job"
+        assert self.half_owner == [None] * HALVES, "a run buffer half was never released"
         for job in self.jobs:
             if job.error is not None and job.kill_after is None:
                 assert job.error_seen is not None, f"{job.label}: error {job.error} not reported"

@@ -30,6 +30,7 @@ class Command:
     steps: list = None
     half: int = None
     taken: bool = False
+    groups_read: int = 0
 
     @property
     def uses_half(self):
@@ -57,6 +58,7 @@ class Job:
     first_cycle: int = None
     end_cycle: int = None
     halves: set = field(default_factory=set)
+    accepts: list = field(default_factory=list)
 
 
 def read_varint(data, position):

@@ -465,3 +465,32 @@ async def test_random_mix(dut):
     faults = sum(job.error is not None for job in bench.jobs)
     dut._log.info("random mix: %s, %d with a fault, kills %s", outcomes, faults, bench.kill_places)
     finish(dut, bench, "random mix")
+
+
+@cocotb.test()
+async def test_throughput(dut):
+    """One group a cycle for 512-value runs of each buffered kind, one short repeat a cycle."""
+    rng = random.Random(SEED + 10)
+    bench = Bench(dut, rng, ready=lambda bench: True)
+    await bench.reset()
+    runs = 24
+    streams = {
+        "direct": [st.direct_run(rng, 32, False, 27, 512) for _ in range(runs)],
+        "delta": [st.delta_run(rng, 64, True, 27, 512) for _ in range(runs)],
+        "patched": [st.placed_patched_run(rng, 4, 1 << 20, 512, 28, 8, rng.sample(range(512), 26))
+                    for _ in range(runs)],
+        "short repeat": [st.short_repeat_run(rng, 16, True, 2, 10) for _ in range(400)],
+    }
+    jobs = {}
+    for slot, (name, stream) in enumerate(streams.items()):
+        bits, signed = {"direct": (32, False), "delta": (64, True), "patched": (64, False)}.get(name, (16, True))
+        jobs[name] = split_job(rng, bench, slot, bits, signed, stream, name, style="single")
+    await bench.run()
+    for name, job in jobs.items():
+        # the first two commands fill the run slice at once, so the steady state starts at the third
+        accepts = job.accepts[2:-1]
+        per_run = (accepts[-1] - accepts[0]) / (len(accepts) - 1)
+        dut._log.info("RATE %s: %.3f cycles per run", name, per_run)
+        limit = 1.0 if name == "short repeat" else 32.0
+        assert per_run <= limit, f"{name}: {per_run:.3f} cycles per run, want at most {limit}"
+    finish(dut, bench, "throughput")
