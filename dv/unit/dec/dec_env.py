@@ -72,7 +72,6 @@ class Bench:
         self.steps = 0
         self.stall_cycles = 0
         self.most_queued = 0
-        self.kills = 0
         self.kill_places = {"issuing": 0, "mid-run": 0, "queued": 0, "behind a live one": 0,
                             "list step": 0}
         self.idle_checks = []
@@ -129,9 +128,9 @@ class Bench:
     def prepare(self):
         # a step of a run killed in this cycle may still go out
         if self.prep is not None and self.kill >> self.prep[0].slot & 1:
-            job, command, steps = self.prep
+            job, command, steps, start = self.prep
             self.prep = None
-            if steps and job.kill_cycle == self.cycle and self.rng.random() < 0.5:
+            if steps and start <= job.kill_cycle == self.cycle and self.rng.random() < 0.5:
                 self.kill_places["list step"] += 1
                 return (command.half, len(steps) == len(command.steps), steps.pop(0))
             return None
@@ -147,11 +146,11 @@ class Bench:
                     self.half_next = 1 - half
                     self.half_owner[half] = (job, command)
                     command.half = half
-                    job.halves.add(half)
                     self.fill_half(half, command)
-                    self.prep = [job, command, list(command.steps or [])]
+                    # the parser writes a half from the cycle after it takes it
+                    self.prep = [job, command, list(command.steps or []), self.cycle + 1]
             else:
-                self.prep = [job, command, []]
+                self.prep = [job, command, [], self.cycle]
             if self.prep is not None:
                 self.parse_index += 1
                 if self.parse_index == len(job.commands):
@@ -159,8 +158,8 @@ class Bench:
 
         # one list step a cycle
         step = None
-        if self.prep is not None:
-            job, command, steps = self.prep
+        if self.prep is not None and self.prep[3] <= self.cycle:
+            job, command, steps, _ = self.prep
             if steps and self.rng.random() >= self.step_skip:
                 step = (command.half, len(steps) == len(command.steps), steps.pop(0))
                 self.steps += 1
@@ -221,7 +220,6 @@ class Bench:
     def raise_kill(self, slot):
         job = self.slot_job[slot]
         self.kill |= 1 << slot
-        self.kills += 1
         self.probe_kill(slot)
         if job is not None and job.kill_cycle is None:
             job.kill_cycle = self.cycle
@@ -272,7 +270,6 @@ class Bench:
                 job = self.slot_job[slot]
                 if job is not None:
                     job.state = "killed"
-                    job.end_cycle = self.cycle
                     self.slot_job[slot] = None
         self.kill_release = 0
         for slot, cycle in list(self.kill_at.items()):
@@ -397,7 +394,6 @@ class Bench:
                 f"{job.label}: end of job at row {row} count {count}, "
                 f"want row {job.count} after {job.next_row} values")
             job.state = "done"
-            job.end_cycle = self.cycle
             self.slot_job[slot] = None
             self.idle_checks.append((slot, self.cycle + 1))
             return

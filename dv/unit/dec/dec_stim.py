@@ -56,8 +56,6 @@ class Job:
     tokens: int = 0
     error_seen: tuple = None
     first_cycle: int = None
-    end_cycle: int = None
-    halves: set = field(default_factory=set)
     accepts: list = field(default_factory=list)
 
 

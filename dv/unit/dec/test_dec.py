@@ -5,7 +5,7 @@ import cocotb
 
 import dec_stim as st
 from dec_env import Bench, ready_bursts, ready_random
-from orcmodel.rlev2 import MASK64, WIDTHS, Encoder, patched_base_run
+from orcmodel.rlev2 import MASK64, Encoder
 
 SEED = int(os.environ.get("DEC_SEED", "1"))
 SETTINGS = [(bits, signed) for bits in st.WIDTH_BITS for signed in (False, True)]
