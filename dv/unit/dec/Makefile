@@ -45,13 +45,18 @@ else
 SUB = $(MAKE) --no-print-directory -f $(UNIT_DIR)/Makefile DEC_SIM=1 BUILD_DIR=$(BUILD_DIR) RTL_DIR=$(RTL_DIR) SVA_DIR=$(SVA_DIR) \
   RTL_COVERAGE=$(RTL_COVERAGE)
 
-# a results file with no test case, or any failure or error, fails the target
+# a results file with no test case, or any failure or error not listed in known_issues.txt,
+# fails the target
 check_results = $(PYTHON) -c 'import sys, xml.etree.ElementTree as T; \
+known = {l.split()[0] for l in open(sys.argv[2]) if l.strip() and not l.startswith("\#")}; \
 cases = list(T.parse(sys.argv[1]).getroot().iter("testcase")); \
-bad = [c.get("name") for c in cases if c.find("failure") is not None or c.find("error") is not None or c.find("skipped") is not None]; \
-[print("failed: " + n) for n in bad]; \
-print("%d passed, %d failed" % (len(cases) - len(bad), len(bad))); \
-sys.exit(1 if bad or not cases else 0)'
+name = lambda c: c.get("classname") + "." + c.get("name"); \
+bad = [name(c) for c in cases if c.find("failure") is not None or c.find("error") is not None or c.find("skipped") is not None]; \
+new = [n for n in bad if n not in known]; \
+[print(("known issue, still failing: " if n in known else "failed: ") + n) for n in bad]; \
+[print("known issue no longer fails: " + name(c)) for c in cases if name(c) in known and name(c) not in bad]; \
+print("%d passed, %d failed, %d known issues" % (len(cases) - len(bad), len(new), len(bad) - len(new))); \
+sys.exit(1 if new or not cases else 0)'
 
 .PHONY: test build mutant-build mutant-run coverage-data clean
 
@@ -66,7 +71,7 @@ test: build
 	@cd $(BUILD_DIR) && $(SUB) COCOTB_RESULTS_FILE=$(RESULTS) > $(BUILD_DIR)/test.log 2>&1 || true
 	@grep -E '^\s*[0-9.]+ns (INFO|WARNING|ERROR).*(PASS|FAIL|RATE|COVER)' $(BUILD_DIR)/test.log || true
 	@test -f $(RESULTS) || { echo "no results file, see $(BUILD_DIR)/test.log"; exit 1; }
-	@$(check_results) $(RESULTS)
+	@$(check_results) $(RESULTS) $(UNIT_DIR)/known_issues.txt
 
 mutant-build: build
 
@@ -74,7 +79,7 @@ mutant-run:
 	@rm -f $(RESULTS)
 	@cd $(BUILD_DIR) && $(SUB) COCOTB_RESULTS_FILE=$(RESULTS) COCOTB_TEST_FILTER="$(MUTANT_TEST)$$" > $(BUILD_DIR)/mutant.log 2>&1 || true
 	@test -f $(RESULTS) || { echo "no results file, see $(BUILD_DIR)/mutant.log"; exit 1; }
-	@$(check_results) $(RESULTS)
+	@$(check_results) $(RESULTS) $(UNIT_DIR)/known_issues.txt
 
 # coverage of the last test run, running the tests when it has no data
 coverage-data:

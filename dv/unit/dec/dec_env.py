@@ -163,6 +163,8 @@ class Bench:
             if steps and self.rng.random() >= self.step_skip:
                 step = (command.half, len(steps) == len(command.steps), steps.pop(0))
                 self.steps += 1
+                if job.list_cycle is None:
+                    job.list_cycle = self.cycle
             if not steps:
                 delay = self.rng.randint(*self.offer_delay)
                 self.offer.append((job, command, self.cycle + delay))

@@ -57,6 +57,7 @@ class Job:
     error_seen: tuple = None
     first_cycle: int = None
     accepts: list = field(default_factory=list)
+    list_cycle: int = None
 
 
 def read_varint(data, position):

@@ -494,3 +494,35 @@ async def test_throughput(dut):
         limit = 1.0 if name == "short repeat" else 32.0
         assert per_run <= limit, f"{name}: {per_run:.3f} cycles per run, want at most {limit}"
     finish(dut, bench, "throughput")
+
+
+@cocotb.test()
+async def test_kill_behind_live(dut):
+    """A killed command held behind a live end of job while the next job writes a list to its half."""
+    rng = random.Random(SEED + 11)
+    lists = []
+    delays = {}
+
+    # the output stalls until the next job's list starts, so that credits hold the live end of job
+    def ready(bench):
+        job = next((job for job in lists if job.state != "done"), None)
+        if job is None:
+            return True
+        return job.list_cycle is not None and bench.cycle >= job.list_cycle + delays[job.label]
+
+    bench = Bench(dut, rng, ready=ready, step_skip=0.3)
+    await bench.reset()
+    for number in range(40):
+        # 18 groups fill the queue and the output slice, so the end of job waits for a credit
+        split_job(rng, bench, 0, 64, False, [st.direct_run(rng, 64, False, 20, 288)], f"live {number}")
+        killed = split_job(rng, bench, 1, 64, False, [st.direct_run(rng, 64, False, 20, 40)], f"killed {number}")
+        killed.kill_after = ("commands", 1)
+        runs = [st.direct_run(rng, 64, False, 20, 20),
+                st.placed_patched_run(rng, 8, 1 << 20, 512, 56, 8, sorted(rng.sample(range(512), 31)))]
+        listed = split_job(rng, bench, 2, 64, False, runs, f"list {number}")
+        lists.append(listed)
+        delays[listed.label] = number % 8
+    await bench.run()
+    dut._log.info("kills: %s", bench.kill_places)
+    assert bench.kill_places["behind a live one"] >= 20, f"kills: {bench.kill_places}"
+    finish(dut, bench, "kill behind a live command")
