@@ -48,7 +48,7 @@ class Job:
     error: tuple = None
     fault_row: int = None
     label: str = ""
-    kill_after: int = None
+    kill_after: tuple = None
     kill_cycle: int = None
     state: str = "waiting"
     next_row: int = 0

@@ -2,6 +2,7 @@ import os
 import random
 
 import cocotb
+from cocotb.triggers import ClockCycles
 
 import dec_stim as st
 from dec_env import Bench, ready_bursts, ready_random
@@ -17,7 +18,7 @@ def finish(dut, bench, name):
                   bench.stall_cycles)
 
 
-def split_job(rng, bench, slot, bits, signed, runs, label, style="zlib"):
+def add_job(rng, bench, slot, bits, signed, runs, label, style="zlib"):
     job = st.make_job(rng, slot, bits, signed, b"".join(runs), style=style, label=label)
     bench.add(job)
     return job
@@ -42,7 +43,7 @@ async def test_run_kinds(dut):
         rng.shuffle(runs)
         half = len(runs) // 2
         for part in (runs[:half], runs[half:]):
-            split_job(rng, bench, slot % 4, bits, signed, part, f"{bits}-bit {'signed' if signed else 'unsigned'}")
+            add_job(rng, bench, slot % 4, bits, signed, part, f"{bits}-bit {'signed' if signed else 'unsigned'}")
             slot += 1
     await bench.run()
     finish(dut, bench, "run kinds")
@@ -111,7 +112,7 @@ async def test_delta_edges(dut):
             runs.append(st.delta_run(rng, bits, signed, 0, rng.randint(3, 40)))
         rng.shuffle(runs)
         for part in (runs[:len(runs) // 2], runs[len(runs) // 2:]):
-            split_job(rng, bench, slot % 4, bits, signed, part, f"delta {bits}-bit {'signed' if signed else 'unsigned'}")
+            add_job(rng, bench, slot % 4, bits, signed, part, f"delta {bits}-bit {'signed' if signed else 'unsigned'}")
             slot += 1
     await bench.run()
     finish(dut, bench, "delta edges")
@@ -187,17 +188,17 @@ async def test_patched_edges(dut):
     for signed in (False, True):
         runs = patched_edges(rng, 64, signed)
         for style in ("single", "zlib", "tiny"):
-            split_job(rng, bench, slot % 4, 64, signed, runs, f"patched edges {style}", style=style)
+            add_job(rng, bench, slot % 4, 64, signed, runs, f"patched edges {style}", style=style)
             slot += 1
         mixed = runs + [st.delta_run(rng, 64, signed, rng.randrange(32), rng.randint(3, 100))
                         for _ in range(10)]
         rng.shuffle(mixed)
-        split_job(rng, bench, slot % 4, 64, signed, mixed, "patched edges mixed")
+        add_job(rng, bench, slot % 4, 64, signed, mixed, "patched edges mixed")
         slot += 1
     for bits, signed in SETTINGS:
         runs = [st.patched_run(rng, bits, signed, rng.randrange(28), rng.choice([4, 17, 512]))
                 for _ in range(12)]
-        split_job(rng, bench, slot % 4, bits, signed, runs, f"patched {bits}-bit")
+        add_job(rng, bench, slot % 4, bits, signed, runs, f"patched {bits}-bit")
         slot += 1
     await bench.run()
     finish(dut, bench, "patched edges")
@@ -207,10 +208,10 @@ def random_runs(rng, bits, signed, number):
     return [st.random_run(rng, bits, signed) for _ in range(number)]
 
 
-def clean_job(rng, bench, slot, label, runs=None, count_slack=False):
+def clean_job(rng, bench, slot, label):
     bits, signed = rng.choice(SETTINGS)
-    data = b"".join(random_runs(rng, bits, signed, rng.randint(1, 6)) if runs is None else runs)
-    return split_job(rng, bench, slot, bits, signed, [data], label, style=rng.choice(["single", "zlib", "tiny"]))
+    runs = random_runs(rng, bits, signed, rng.randint(1, 6))
+    return add_job(rng, bench, slot, bits, signed, runs, label, style=rng.choice(["single", "zlib", "tiny"]))
 
 
 def outside(rng, bits, signed):
@@ -359,7 +360,7 @@ async def test_kill_mid_run(dut):
     await bench.reset()
     for number in range(28):
         bits, signed = rng.choice(SETTINGS)
-        job = split_job(rng, bench, number % 4, bits, signed, long_runs(rng, bits, signed, rng.randint(1, 4)),
+        job = add_job(rng, bench, number % 4, bits, signed, long_runs(rng, bits, signed, rng.randint(1, 4)),
                         f"long runs {number}")
         if number % 2 == 0:
             job.kill_after = rng.choice([("tokens", rng.randint(0, 40)), ("cycles", rng.randint(0, 120))])
@@ -389,7 +390,7 @@ async def test_kill_queue(dut):
                     for _ in range(rng.randint(2, 5))]
         else:
             runs = random_runs(rng, bits, signed, rng.randint(2, 10))
-        job = split_job(rng, bench, number % 4, bits, signed, runs, f"queued {number}")
+        job = add_job(rng, bench, number % 4, bits, signed, runs, f"queued {number}")
         if rng.random() < 0.6:
             job.kill_after = rng.choice([("commands", 1), ("commands", rng.randint(0, 4)), ("cycles", rng.randint(0, 30))])
     await bench.run(max_cycles=300000)
@@ -410,7 +411,7 @@ async def test_backpressure(dut):
         await bench.reset(start_clock=number == 0)
         for number in range(10):
             bits, signed = rng.choice(SETTINGS)
-            split_job(rng, bench, number % 4, bits, signed, random_runs(rng, bits, signed, rng.randint(2, 12)),
+            add_job(rng, bench, number % 4, bits, signed, random_runs(rng, bits, signed, rng.randint(2, 12)),
                       f"stalled {number}")
         await bench.run(max_cycles=300000)
         assert bench.most_queued == 16, f"at most {bench.most_queued} groups queued"
@@ -484,7 +485,7 @@ async def test_throughput(dut):
     jobs = {}
     for slot, (name, stream) in enumerate(streams.items()):
         bits, signed = {"direct": (32, False), "delta": (64, True), "patched": (64, False)}.get(name, (16, True))
-        jobs[name] = split_job(rng, bench, slot, bits, signed, stream, name, style="single")
+        jobs[name] = add_job(rng, bench, slot, bits, signed, stream, name, style="single")
     await bench.run()
     for name, job in jobs.items():
         # the first two commands fill the run slice at once, so the steady state starts at the third
@@ -495,6 +496,28 @@ async def test_throughput(dut):
         assert per_run <= limit, f"{name}: {per_run:.3f} cycles per run, want at most {limit}"
     finish(dut, bench, "throughput")
 
+
+@cocotb.test()
+async def test_reset_mid_traffic(dut):
+    """Reset while jobs run, with commands, reads and tokens in flight, then clean jobs."""
+    rng = random.Random(SEED + 12)
+    first = Bench(dut, rng, ready=ready_random(0.5))
+    await first.reset()
+    for number in range(8):
+        bits, signed = rng.choice(SETTINGS)
+        add_job(rng, first, number % 4, bits, signed, long_runs(rng, bits, signed, 3), f"reset {number}")
+    running = cocotb.start_soon(first.run())
+    await ClockCycles(dut.clk, rng.randint(60, 160))
+    assert not running.done(), "the jobs ended before the reset"
+    running.cancel()
+
+    bench = Bench(dut, rng, ready=ready_random(0.8))
+    await bench.reset(start_clock=False)
+    for number, (bits, signed) in enumerate(SETTINGS * 2):
+        add_job(rng, bench, number % 4, bits, signed, random_runs(rng, bits, signed, rng.randint(1, 8)),
+                f"after reset {number}")
+    await bench.run()
+    finish(dut, bench, "reset mid-traffic")
 
 @cocotb.test()
 async def test_kill_behind_live(dut):
@@ -514,12 +537,12 @@ async def test_kill_behind_live(dut):
     await bench.reset()
     for number in range(40):
         # 18 groups fill the queue and the output slice, so the end of job waits for a credit
-        split_job(rng, bench, 0, 64, False, [st.direct_run(rng, 64, False, 20, 288)], f"live {number}")
-        killed = split_job(rng, bench, 1, 64, False, [st.direct_run(rng, 64, False, 20, 40)], f"killed {number}")
+        add_job(rng, bench, 0, 64, False, [st.direct_run(rng, 64, False, 20, 288)], f"live {number}")
+        killed = add_job(rng, bench, 1, 64, False, [st.direct_run(rng, 64, False, 20, 40)], f"killed {number}")
         killed.kill_after = ("commands", 1)
         runs = [st.direct_run(rng, 64, False, 20, 20),
                 st.placed_patched_run(rng, 8, 1 << 20, 512, 56, 8, sorted(rng.sample(range(512), 31)))]
-        listed = split_job(rng, bench, 2, 64, False, runs, f"list {number}")
+        listed = add_job(rng, bench, 2, 64, False, runs, f"list {number}")
         lists.append(listed)
         delays[listed.label] = number % 8
     await bench.run()
