@@ -33,7 +33,8 @@ ifeq ($(RTL_COVERAGE),1)
 endif
 # the slow files hold only construction and coverage tables, which take minutes at -O1
 BUILD_ARGS += OPT_FAST=-O2 OPT_SLOW=-O0
-export PYTHONPATH := $(UNIT_DIR):$(MODEL_DIR):$(PYTHONPATH)
+# the run encoder of the hw_hdr testbench also builds the patch lists here
+export PYTHONPATH := $(UNIT_DIR):$(MODEL_DIR):$(abspath $(UNIT_DIR)/../hdr):$(PYTHONPATH)
 export PYTHONDONTWRITEBYTECODE = 1
 
 include $(shell cocotb-config --makefiles)/Makefile.sim

@@ -5,6 +5,7 @@ from orcmodel.desc import CHUNK_LIMIT_MAX, Codec, Descriptor, Status
 from orcmodel.model import run_job
 from orcmodel.rlev2 import (FILLER_GAP, MASK64, WIDTHS, Encoder, RunType, closest_width, decode,
                             packed_bytes, patched_base_run, to_signed, unpack_bits, unzigzag)
+from rle_runs import patch_entries
 
 LANES = 16
 NARROW_ENTRY_MAX = 40
@@ -330,21 +331,6 @@ def random_run(rng, bits, signed):
 
 
 # patched-base runs with the patches placed by hand
-
-def patch_entries(patches, patch_width, gap_width):
-    """Gap and patch entries for (index, patch) pairs in index order, with fillers for wide gaps."""
-    entries = []
-    previous = 0
-    for index, patch in patches:
-        gap = index - previous
-        while gap > FILLER_GAP:
-            entries.append(FILLER_GAP << patch_width)
-            gap -= FILLER_GAP
-        assert gap < 1 << gap_width, f"gap {gap} does not fit {gap_width} bits"
-        entries.append(gap << patch_width | patch)
-        previous = index
-    return entries
-
 
 def placed_patched_run(rng, width, base, count, patch_width, gap_width, indices, base_bytes=None,
                        patch=None):

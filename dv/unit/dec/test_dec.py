@@ -12,6 +12,13 @@ SEED = int(os.environ.get("DEC_SEED", "1"))
 SETTINGS = [(bits, signed) for bits in st.WIDTH_BITS for signed in (False, True)]
 
 
+async def new_bench(dut, offset, **options):
+    rng = random.Random(SEED + offset)
+    bench = Bench(dut, rng, **options)
+    await bench.reset()
+    return rng, bench
+
+
 def finish(dut, bench, name):
     dut._log.info("PASS %s: %d jobs, %d commands, %d values, %d list steps in %d cycles, %d stalled",
                   name, len(bench.jobs), bench.accepted, bench.values, bench.steps, bench.cycle,
@@ -27,9 +34,7 @@ def add_job(rng, bench, slot, bits, signed, runs, label, style="zlib"):
 @cocotb.test()
 async def test_run_kinds(dut):
     """Every run kind at every packed width, both signednesses and every output width."""
-    rng = random.Random(SEED)
-    bench = Bench(dut, rng)
-    await bench.reset()
+    rng, bench = await new_bench(dut, 0)
     slot = 0
     for bits, signed in SETTINGS:
         runs = []
@@ -93,9 +98,7 @@ def delta_values(signed, bits):
 @cocotb.test()
 async def test_delta_edges(dut):
     """Delta runs with zero, falling and wrapping deltas, 64-bit extremes and group edges."""
-    rng = random.Random(SEED + 1)
-    bench = Bench(dut, rng, ready=ready_random(0.7))
-    await bench.reset()
+    rng, bench = await new_bench(dut, 1, ready=ready_random(0.7))
     slot = 0
     for bits, signed in [(64, False), (64, True), (8, True), (16, False), (32, True), (8, False)]:
         runs = []
@@ -181,9 +184,7 @@ def patched_edges(rng, bits, signed):
 @cocotb.test()
 async def test_patched_edges(dut):
     """Patched-base runs with patches on lane, group and list-step edges."""
-    rng = random.Random(SEED + 2)
-    bench = Bench(dut, rng, ready=ready_random(0.8), offer_delay=(0, 2), step_skip=0.2)
-    await bench.reset()
+    rng, bench = await new_bench(dut, 2, ready=ready_random(0.8), offer_delay=(0, 2), step_skip=0.2)
     slot = 0
     for signed in (False, True):
         runs = patched_edges(rng, 64, signed)
@@ -257,9 +258,7 @@ def width_fault_run(rng, bits, signed, kind, position, count):
 @cocotb.test()
 async def test_width_errors(dut):
     """DEC_WIDTH on every run kind, output width and sign, then clean jobs in the same slots."""
-    rng = random.Random(SEED + 3)
-    bench = Bench(dut, rng, ready=ready_random(0.8))
-    await bench.reset()
+    rng, bench = await new_bench(dut, 3, ready=ready_random(0.8))
     slot = 0
     for bits in (8, 16, 32):
         for signed in (False, True):
@@ -290,9 +289,7 @@ async def test_width_errors(dut):
 @cocotb.test()
 async def test_count_errors(dut):
     """Counts on lane, group and run edges, above and below the values, and empty streams."""
-    rng = random.Random(SEED + 4)
-    bench = Bench(dut, rng, ready=ready_random(0.8))
-    await bench.reset()
+    rng, bench = await new_bench(dut, 4, ready=ready_random(0.8))
     slot = 0
 
     def add(bits, signed, runs, count, label):
@@ -355,9 +352,7 @@ def long_runs(rng, bits, signed, number):
 @cocotb.test()
 async def test_kill_mid_run(dut):
     """Kills while a job's runs are issued, beside live jobs, and the jobs that reuse the slots."""
-    rng = random.Random(SEED + 5)
-    bench = Bench(dut, rng, ready=ready_random(0.6), offer_delay=(0, 3))
-    await bench.reset()
+    rng, bench = await new_bench(dut, 5, ready=ready_random(0.6), offer_delay=(0, 3))
     for number in range(28):
         bits, signed = rng.choice(SETTINGS)
         job = add_job(rng, bench, number % 4, bits, signed, long_runs(rng, bits, signed, rng.randint(1, 4)),
@@ -374,9 +369,7 @@ async def test_kill_mid_run(dut):
 @cocotb.test()
 async def test_kill_queue(dut):
     """Kills of jobs with commands queued in hw_dec, behind live ones and during patch lists."""
-    rng = random.Random(SEED + 6)
-    bench = Bench(dut, rng, ready=ready_bursts(3, 60), step_skip=0.5)
-    await bench.reset()
+    rng, bench = await new_bench(dut, 6, ready=ready_bursts(3, 60), step_skip=0.5)
     for number in range(60):
         bits, signed = rng.choice(SETTINGS)
         pick = number % 4
@@ -423,9 +416,7 @@ async def test_backpressure(dut):
 @cocotb.test()
 async def test_back_to_back(dut):
     """Jobs with different widths, signs and counts, started back to back on all four slots."""
-    rng = random.Random(SEED + 8)
-    bench = Bench(dut, rng, ready=lambda bench: True)
-    await bench.reset()
+    rng, bench = await new_bench(dut, 8, ready=lambda bench: True)
     for number in range(48):
         bits, signed = SETTINGS[number % len(SETTINGS)] if number < 16 else rng.choice(SETTINGS)
         runs = random_runs(rng, bits, signed, rng.randint(0, 8))
@@ -442,9 +433,7 @@ async def test_back_to_back(dut):
 @cocotb.test()
 async def test_random_mix(dut):
     """Random runs, settings, counts, faults, kills and stalls together."""
-    rng = random.Random(SEED + 9)
-    bench = Bench(dut, rng, ready=ready_bursts(12, 6), offer_delay=(0, 4), step_skip=0.2)
-    await bench.reset()
+    rng, bench = await new_bench(dut, 9, ready=ready_bursts(12, 6), offer_delay=(0, 4), step_skip=0.2)
     for number in range(160):
         bits, signed = rng.choice(SETTINGS)
         runs = random_runs(rng, bits, signed, rng.randint(0, 10))
@@ -471,9 +460,7 @@ async def test_random_mix(dut):
 @cocotb.test()
 async def test_throughput(dut):
     """One group a cycle for 512-value runs of each buffered kind, one short repeat a cycle."""
-    rng = random.Random(SEED + 10)
-    bench = Bench(dut, rng, ready=lambda bench: True)
-    await bench.reset()
+    rng, bench = await new_bench(dut, 10, ready=lambda bench: True)
     runs = 24
     streams = {
         "direct": [st.direct_run(rng, 32, False, 27, 512) for _ in range(runs)],
