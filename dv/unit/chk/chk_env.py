@@ -1,8 +1,9 @@
 import random
 from collections import deque
+from dataclasses import dataclass
 
 from cocotb.clock import Clock
-from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
+from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly
 
 from orcmodel import chunks
 
@@ -11,7 +12,6 @@ ENGINES = 8
 BEAT_BYTES = 64
 LINE_BYTES = 128
 PAGE_BYTES = 4096
-MAX_BEATS = 16
 ADDR_W = 40
 LIMIT_MAX = 0x7F_FFFF
 RD_SKID = 6
@@ -23,6 +23,21 @@ STALL_LIMIT = 20000
 BYPASS = "bypass"
 ENGINE = "engine"
 EOJ = "eoj"
+
+
+class Pins:
+    # a DUT input is written only when its value changes
+    def __init__(self, dut):
+        self.dut = dut
+        self.values = {}
+
+    def __getitem__(self, name):
+        return self.values.get(name, 0)
+
+    def __setitem__(self, name, value):
+        if self.values.get(name) != value:
+            getattr(self.dut, name).value = value
+            self.values[name] = value
 
 
 class Entry:
@@ -48,25 +63,20 @@ class Job:
         self.zlib = zlib
         self.limit = limit
         self.offset = offset
-        self.address = None
+        self.entries, self.fault = self.expect()
+        self.address = self.base = None
         self.image = b""
+
+        # set by the test
         self.gap = 0
         self.kill_after = None
         self.abort_queued = False
-        self.entries, self.fault = self.expect()
 
-        self.offered = None
-        self.started = None
-        self.kill_at = None
-        self.killed = False
-        self.released = False
-        self.finished = False
-        self.error = None
-        self.accepted = 0
-        self.discarded = 0
-        self.eoj_seen = False
+        # what the unit did with the job
+        self.started = self.kill_at = self.error = None
+        self.killed = self.released = self.finished = self.eoj_seen = False
+        self.accepted = self.discarded = self.tickets = 0
         self.tickets_due = deque()
-        self.tickets = 0
         self.bodies = []
 
     def expect(self):
@@ -119,15 +129,15 @@ class Body:
         self.closed = False
 
 
+@dataclass
 class Gate:
     # ready with a given rate, broken by stalls of a given length that start with a given chance
-    def __init__(self, rng, rate=1.0, stall_chance=0.0, stall=(0, 0)):
-        self.rng = rng
-        self.rate = rate
-        self.stall_chance = stall_chance
-        self.stall = stall
-        self.hold = 0
-        self.longest = 0
+    rng: random.Random
+    rate: float = 1.0
+    stall_chance: float = 0.0
+    stall: tuple = (0, 0)
+    hold: int = 0
+    longest: int = 0
 
     def step(self, force=False):
         if self.hold:
@@ -144,14 +154,17 @@ class Gate:
         return int(self.rate >= 1.0 or self.rng.random() < self.rate)
 
 
+@dataclass
 class Beat:
-    def __init__(self, job, address, last, due):
-        self.job = job
-        self.slot = job.slot
-        self.address = address
-        self.last = last
-        self.due = due
-        self.dead = False
+    job: Job
+    address: int
+    last: bool
+    due: int
+    dead: bool = False
+
+    @property
+    def slot(self):
+        return self.job.slot
 
 
 class Streamer:
@@ -200,7 +213,7 @@ class Streamer:
     def drive(self, cycle, kill):
         env = self.env
         self.offer = int(len(self.slice) < 2)
-        env.drive("rd_req_ready", self.offer)
+        env.pins["rd_req_ready"] = self.offer
 
         # grant from the slice
         if self.slice and self.landing < STREAM_LANDING and self.rng.random() < self.grant_rate:
@@ -221,31 +234,25 @@ class Streamer:
         if self.out is None and self.pipe and self.pipe[0][0] <= cycle:
             self.out = self.pipe.popleft()
         if self.out is None:
-            env.drive("rd_data_valid", 0)
+            env.pins["rd_data_valid"] = 0
             return
         _, beat, data, last = self.out
-        env.drive("rd_data_valid", int(beat is not None))
-        env.drive("rd_data", data)
-        env.drive("rd_data_last", last)
+        env.pins["rd_data_valid"] = int(beat is not None)
+        env.pins["rd_data"] = data
+        env.pins["rd_data_last"] = last
 
     def release(self, beat):
         if beat.last:
             self.landing -= 1
 
     def request(self, cycle, address, beats, slot):
-        env = self.env
+        # hw_chk_sva asserts the burst shape, and the reads must stay within the job's own beats
+        job = self.env.slot_job[slot]
         where = f"stream read {address:#012x} x{beats} slot {slot}"
-        job = env.slot_job[slot]
         if job is None or job.started is None or job.released:
-            env.fail(f"{where} with no job in the slot")
-        if address % BEAT_BYTES:
-            env.fail(f"{where}: address not 64-byte aligned")
-        if not 1 <= beats <= MAX_BEATS:
-            env.fail(f"{where}: burst of {beats} beats")
-        if address % PAGE_BYTES + beats * BEAT_BYTES > PAGE_BYTES:
-            env.fail(f"{where}: burst crosses a 4 KiB boundary")
-        if address < job.base or address + beats * BEAT_BYTES > job.base + len(job.image):
-            env.fail(f"{where}: outside the stream of {job.name} ({job.address:#012x} + {len(job.stream)})")
+            self.env.fail(f"{where} with no job in the slot")
+        if not job.base <= address < address + beats * BEAT_BYTES <= job.base + len(job.image):
+            self.env.fail(f"{where}: outside the stream of {job.name} ({job.address:#012x} + {len(job.stream)})")
         self.slice.append((job, address, beats))
 
     def sample(self, cycle, room, ready):
@@ -263,7 +270,7 @@ class Streamer:
                 self.env.progress = cycle
                 self.out = None
             else:
-                self.env.fail(f"stream beat {self.out[1].address:#012x} not taken, although selected under rd_data_room")
+                self.env.fail(f"stream beat {self.out[1].address:#012x} not taken after its select under rd_data_room")
 
         # delivery select, at most HW_RD_SKID beats between select and the client
         if self.rng.random() < self.blocked_rate or flight > RD_SKID - 2:
@@ -290,16 +297,16 @@ class ChkEnv:
     def __init__(self, dut, seed, latency=60, jitter=0, grant_rate=1.0, foreign_rate=0.0, blocked_rate=0.0,
                  oq=None, bp=None, tk=None, engine_time=(4, 40), kill_delay=(1, 8)):
         self.dut = dut
+        self.pins = Pins(dut)
         self.rng = random.Random(seed)
         self.streamer = Streamer(self, latency, jitter, grant_rate, foreign_rate, blocked_rate)
-        self.oq_gate = oq or Gate(self.rng)
-        self.bp_gate = bp or Gate(self.rng)
-        self.tk_gate = tk or Gate(self.rng)
+        self.oq_gate = Gate(self.rng, **(oq or {}))
+        self.bp_gate = Gate(self.rng, **(bp or {}))
+        self.tk_gate = Gate(self.rng, **(tk or {}))
         self.engine_time = engine_time
         self.kill_delay = kill_delay
         self.cycle = 0
         self.progress = 0
-        self.written = {}
         self.jobs = []
         self.queue = deque()
         self.slot_job = [None] * SLOTS
@@ -312,7 +319,6 @@ class ChkEnv:
         self.idle = (1 << ENGINES) - 1
         self.bodies = deque()
         self.next_region = self.rng.randrange(1, 1 << 12)
-        self.driven = {}
         self.cover = dict(kills=0, errors=0, discarded=0, closing_lines=0, tickets=0, lines=0, headers=0,
                           straddles=0, engines_full=0, ticket_wait=0)
         self.header_offsets = set()
@@ -346,28 +352,18 @@ class ChkEnv:
                      "bp_ready", "tk_ready"):
             getattr(dut, name).value = 0
         dut.inf_idle.value = (1 << ENGINES) - 1
-        self.written = {}
+        self.pins = Pins(dut)
         Clock(dut.clk, 10, unit="ns").start()
-        for _ in range(4):
-            await RisingEdge(dut.clk)
+        await ClockCycles(dut.clk, 4)
         dut.rst_n.value = 1
-        for _ in range(2):
-            await RisingEdge(dut.clk)
-
-    def drive(self, name, value):
-        if self.written.get(name) != value:
-            getattr(self.dut, name).value = value
-            self.written[name] = value
+        await ClockCycles(dut.clk, 2)
 
     def fail(self, message):
         raise AssertionError(f"cycle {self.cycle}: {message}")
 
     def set_field(self, name, slot, width, value):
-        current = self.driven.get(name, 0)
         mask = ((1 << width) - 1) << (slot * width)
-        current = (current & ~mask) | (value << (slot * width))
-        self.driven[name] = current
-        self.drive(name, current)
+        self.pins[name] = (self.pins[name] & ~mask) | (value << (slot * width))
 
     # job table
 
@@ -387,17 +383,14 @@ class ChkEnv:
                         self.queue.popleft()
                         self.gap_left = None
                         self.offer = job
-                        job.offered = self.cycle
                         self.slot_job[job.slot] = job
                         self.set_field("job_stream_addr", job.slot, ADDR_W, job.address)
                         self.set_field("job_stream_len", job.slot, 32, len(job.stream))
                         self.set_field("job_zlib", job.slot, 1, int(job.zlib))
                         self.set_field("job_chunk_limit", job.slot, 23, job.limit)
-        if self.offer is None:
-            self.drive("js_valid", 0)
-            return
-        self.drive("js_valid", 1)
-        self.drive("js_slot", self.offer.slot)
+        self.pins["js_valid"] = int(self.offer is not None)
+        if self.offer is not None:
+            self.pins["js_slot"] = self.offer.slot
 
     def kill_step(self):
         for slot in range(SLOTS):
@@ -420,7 +413,7 @@ class ChkEnv:
                 for engine in range(ENGINES):
                     if self.engine_job[engine] is job:
                         self.engine_until[engine] = min(self.engine_until[engine], self.cycle + 3)
-        self.drive("job_kill", self.kill)
+        self.pins["job_kill"] = self.kill
 
     # inflate engines
 
@@ -429,10 +422,10 @@ class ChkEnv:
             if self.engine_job[engine] is not None and self.cycle >= self.engine_until[engine]:
                 self.engine_job[engine] = None
                 self.idle |= 1 << engine
-        self.drive("inf_idle", self.idle)
+        self.pins["inf_idle"] = self.idle
         if self.idle == 0:
             self.cover["engines_full"] += 1
-        self.drive("tk_ready", self.tk_gate.step(force=bool(self.kill)))
+        self.pins["tk_ready"] = self.tk_gate.step(force=bool(self.kill))
 
     def ticket_taken(self):
         dut = self.dut
@@ -440,7 +433,7 @@ class ChkEnv:
         slot = int(dut.tk_slot.value)
         if not (self.idle >> engine) & 1:
             self.fail(f"ticket for engine {engine}, which is not idle")
-        if not self.written.get("tk_ready"):
+        if not self.pins["tk_ready"]:
             self.cover["ticket_wait"] += 1
             return
         self.progress = self.cycle
@@ -468,8 +461,8 @@ class ChkEnv:
     # staging
 
     def staging_step(self):
-        self.drive("oq_ready", self.oq_gate.step())
-        self.drive("bp_ready", self.bp_gate.step(force=bool(self.kill)))
+        self.pins["oq_ready"] = self.oq_gate.step()
+        self.pins["bp_ready"] = self.bp_gate.step(force=bool(self.kill))
 
     def entry_taken(self):
         dut = self.dut
@@ -478,7 +471,7 @@ class ChkEnv:
         eoj = int(dut.oq_eoj.value)
         hdr_off = int(dut.oq_hdr_off.value)
         killed = (self.kill >> slot) & 1
-        if not killed and not self.written.get("oq_ready"):
+        if not killed and not self.pins["oq_ready"]:
             return
         self.progress = self.cycle
         job = self.slot_job[slot]
@@ -592,37 +585,42 @@ class ChkEnv:
 
     # main loop
 
-    async def run(self, max_cycles=2_000_000):
-        dut = self.dut
-        limit = self.cycle + max_cycles
-        while not self.done():
-            if self.cycle >= limit or self.cycle - self.progress > STALL_LIMIT:
-                self.report()
-                self.fail(f"watchdog: jobs unfinished, last handshake at cycle {self.progress}")
-            await FallingEdge(dut.clk)
-            self.cycle += 1
-            self.kill_step()
-            self.offer_step()
-            self.engine_step()
-            self.staging_step()
-            self.streamer.drive(self.cycle, self.kill)
+    def inputs(self):
+        self.kill_step()
+        self.offer_step()
+        self.engine_step()
+        self.staging_step()
+        self.streamer.drive(self.cycle, self.kill)
 
+    def outputs(self):
+        dut = self.dut
+        if self.offer is not None and int(dut.js_ready.value):
+            self.offer.started = self.cycle
+            self.offer = None
+            self.progress = self.cycle
+        if int(dut.tk_valid.value):
+            self.ticket_taken()
+        if int(dut.oq_valid.value):
+            self.entry_taken()
+        if int(dut.bp_valid.value) and self.pins["bp_ready"]:
+            self.line_taken()
+        if int(dut.chk_err_valid.value):
+            self.error_taken()
+        self.streamer.sample(self.cycle, int(dut.rd_data_room.value), int(dut.rd_data_ready.value))
+        self.job_step(int(dut.chk_busy.value))
+
+    async def run(self, max_cycles=2_000_000):
+        # inputs change on the falling edge, outputs and handshakes are read before the rising one
+        end = self.cycle + max_cycles
+        while not self.done():
+            if self.cycle - self.progress > STALL_LIMIT or self.cycle >= end:
+                self.stuck()
+            await FallingEdge(self.dut.clk)
+            self.cycle += 1
+            self.inputs()
             await ReadOnly()
-            if self.offer is not None and int(dut.js_ready.value):
-                self.offer.started = self.cycle
-                self.offer = None
-                self.progress = self.cycle
-            if int(dut.tk_valid.value):
-                self.ticket_taken()
-            if int(dut.oq_valid.value):
-                self.entry_taken()
-            if int(dut.bp_valid.value) and self.written.get("bp_ready"):
-                self.line_taken()
-            if int(dut.chk_err_valid.value):
-                self.error_taken()
-            self.streamer.sample(self.cycle, int(dut.rd_data_room.value), int(dut.rd_data_ready.value))
-            self.job_step(int(dut.chk_busy.value))
-        await FallingEdge(dut.clk)
+            self.outputs()
+        await FallingEdge(self.dut.clk)
         self.check()
         return self.cycle
 
@@ -646,16 +644,13 @@ class ChkEnv:
 
     async def settle(self, cycles=40):
         dut = self.dut
-        self.drive("js_valid", 0)
-        self.drive("rd_data_valid", 0)
-        self.drive("oq_ready", 1)
-        self.drive("bp_ready", 1)
-        self.drive("tk_ready", 1)
-        self.drive("inf_idle", (1 << ENGINES) - 1)
         self.idle = (1 << ENGINES) - 1
         self.engine_job = [None] * ENGINES
+        for name, value in (("js_valid", 0), ("rd_data_valid", 0), ("oq_ready", 1), ("bp_ready", 1),
+                            ("tk_ready", 1), ("inf_idle", self.idle)):
+            self.pins[name] = value
         for _ in range(cycles):
-            await RisingEdge(dut.clk)
+            await FallingEdge(dut.clk)
             await ReadOnly()
             for name in ("rd_req_valid", "oq_valid", "bp_valid", "tk_valid", "chk_err_valid", "chk_busy"):
                 if int(getattr(dut, name).value):
@@ -664,16 +659,12 @@ class ChkEnv:
                 self.fail("js_ready low after every job ended")
         await FallingEdge(dut.clk)
 
-    def report(self):
-        log = self.dut._log
-        log.warning(f"stuck at cycle {self.cycle}: kill {self.kill:#x} idle {self.idle:#04x} "
-                    f"landing {self.streamer.landing} pipe {len(self.streamer.pipe)}")
-        for job in self.jobs:
-            if job.finished:
-                continue
-            log.warning(f"  {job.name} slot {job.slot}: started {job.started} killed {job.killed} "
-                        f"entries {job.accepted}+{job.discarded} of {len(job.entries)} tickets {job.tickets} "
-                        f"error {job.error} fault {job.fault}")
+    def stuck(self):
+        waiting = [f"{job.name} (slot {job.slot}, started {job.started}, killed {job.killed}, entries "
+                   f"{job.accepted} + {job.discarded} of {len(job.entries)}, {job.tickets} tickets, error {job.error})"
+                   for job in self.jobs if not job.finished]
+        self.fail(f"no handshake since cycle {self.progress}, kill {self.kill:#x}, idle {self.idle:#04x}, "
+                  f"{self.streamer.landing} bursts in landing; waiting: " + ", ".join(waiting[:4]))
 
     def log_cover(self, name):
         cover = dict(self.cover)

@@ -3,7 +3,7 @@ import random
 
 import cocotb
 
-from chk_env import BEAT_BYTES, LIMIT_MAX, SLOTS, ChkEnv, Gate, Job
+from chk_env import BEAT_BYTES, LIMIT_MAX, SLOTS, ChkEnv, Job
 from orcmodel import chunks, rlev2
 
 SEED = int(os.environ.get("CHK_SEED", "1"))
@@ -87,6 +87,13 @@ class Slots:
         return Job(name, slot, stream, zlib, limit, offset)
 
 
+async def bench(dut, name, column_bytes, **settings):
+    rng = rng_for(name)
+    env = ChkEnv(dut, rng.randrange(1 << 30), **settings)
+    await env.reset()
+    return rng, env, Column(rng, column_bytes), Slots()
+
+
 async def finish(env, name):
     cycles = await env.run()
     await env.settle()
@@ -110,11 +117,7 @@ def mixed(rng, column, count, sizes=(0, 400), compressed=0.5):
 @cocotb.test()
 async def test_header_offsets(dut):
     """chunk headers at every byte of a beat and across beats, codec none at every address offset"""
-    rng = rng_for("offsets")
-    env = ChkEnv(dut, rng.randrange(1 << 30), latency=40, jitter=20, foreign_rate=0.2)
-    await env.reset()
-    column = Column(rng, 40000)
-    slots = Slots()
+    rng, env, column, slots = await bench(dut, "offsets", 40000, latency=40, jitter=20, foreign_rate=0.2)
 
     # a 65-byte step moves the next header one byte on
     for offset in (0, 1, 37, 62, 63):
@@ -150,12 +153,8 @@ async def test_header_offsets(dut):
 @cocotb.test()
 async def test_chunk_lengths(dut):
     """lengths 0, 1, the limit and one above it, stored and compressed, at limits 1, 1,000 and 256 KiB"""
-    rng = rng_for("lengths")
-    env = ChkEnv(dut, rng.randrange(1 << 30), latency=60, foreign_rate=0.1,
-                 bp=Gate(rng, rate=0.9), oq=Gate(rng, rate=0.8))
-    await env.reset()
-    column = Column(rng, BLOCK_SIZE + 80000)
-    slots = Slots()
+    rng, env, column, slots = await bench(dut, "lengths", BLOCK_SIZE + 80000, latency=60, foreign_rate=0.1,
+                                          bp=dict(rate=0.9), oq=dict(rate=0.8))
 
     for limit in (1, 1000, BLOCK_SIZE):
         stream = Stream(column).stored(0).stored(1).body(b"\x03")
@@ -189,11 +188,7 @@ async def test_chunk_lengths(dut):
 @cocotb.test()
 async def test_stream_ends(dut):
     """streams that end inside a header or a body, on a chunk end, and the order of the header checks"""
-    rng = rng_for("ends")
-    env = ChkEnv(dut, rng.randrange(1 << 30), latency=50, jitter=30, foreign_rate=0.2)
-    await env.reset()
-    column = Column(rng, 30000)
-    slots = Slots()
+    rng, env, column, slots = await bench(dut, "ends", 30000, latency=50, jitter=30, foreign_rate=0.2)
 
     for last in ("stored", "compressed"):
         for offset in (0, 30, 61, 62, 63):
@@ -225,11 +220,7 @@ async def test_stream_ends(dut):
 @cocotb.test()
 async def test_tiny_chunks(dut):
     """long runs of chunks of 0 to 3 bytes, stored and compressed"""
-    rng = rng_for("tiny")
-    env = ChkEnv(dut, rng.randrange(1 << 30), latency=40, engine_time=(1, 6))
-    await env.reset()
-    column = Column(rng, 10000)
-    slots = Slots()
+    rng, env, column, slots = await bench(dut, "tiny", 10000, latency=40, engine_time=(1, 6))
     headers = 0
     for index, count in enumerate((1500, 300, 300, 300)):
         stream = Stream(column)
@@ -248,15 +239,11 @@ async def test_tiny_chunks(dut):
 @cocotb.test()
 async def test_engines_busy(dut):
     """every engine busy for long stretches, ticket stalls, stalls on the order queue and bypass"""
-    rng = rng_for("busy")
-    env = ChkEnv(dut, rng.randrange(1 << 30), latency=80, jitter=40, foreign_rate=0.3, blocked_rate=0.1,
-                 engine_time=(300, 2500),
-                 tk=Gate(rng, rate=0.7, stall_chance=0.01, stall=(5, 40)),
-                 oq=Gate(rng, rate=0.6, stall_chance=0.005, stall=(50, 600)),
-                 bp=Gate(rng, rate=0.5, stall_chance=0.005, stall=(100, 800)))
-    await env.reset()
-    column = Column(rng, 60000)
-    slots = Slots()
+    rng, env, column, slots = await bench(dut, "busy", 60000, latency=80, jitter=40, foreign_rate=0.3,
+                                          blocked_rate=0.1, engine_time=(300, 2500),
+                                          tk=dict(rate=0.7, stall_chance=0.01, stall=(5, 40)),
+                                          oq=dict(rate=0.6, stall_chance=0.005, stall=(50, 600)),
+                                          bp=dict(rate=0.5, stall_chance=0.005, stall=(100, 800)))
     for index in range(6):
         stream = mixed(rng, column, rng.randint(12, 24), sizes=(0, 3000), compressed=0.7)
         env.add(slots.job(f"busy_{index}", stream.bytes(), offset=rng.randrange(BEAT_BYTES)))
@@ -267,13 +254,9 @@ async def test_engines_busy(dut):
 @cocotb.test()
 async def test_stored_stalls(dut):
     """large stored chunks and codec none under bypass stalls, shared read data and read latency jitter"""
-    rng = rng_for("stalls")
-    env = ChkEnv(dut, rng.randrange(1 << 30), latency=120, jitter=120, grant_rate=0.7, foreign_rate=0.4,
-                 blocked_rate=0.2, bp=Gate(rng, rate=0.7, stall_chance=0.003, stall=(50, 1500)),
-                 oq=Gate(rng, rate=0.5))
-    await env.reset()
-    column = Column(rng, 70000)
-    slots = Slots()
+    rng, env, column, slots = await bench(dut, "stalls", 70000, latency=120, jitter=120, grant_rate=0.7,
+                                          foreign_rate=0.4, blocked_rate=0.2, oq=dict(rate=0.5),
+                                          bp=dict(rate=0.7, stall_chance=0.003, stall=(50, 1500)))
     for index in range(6):
         stream = mixed(rng, column, rng.randint(3, 8), sizes=(1, 12000), compressed=0.2)
         env.add(slots.job(f"stored_{index}", stream.bytes(), offset=rng.randrange(BEAT_BYTES)))
@@ -288,26 +271,26 @@ async def test_kills(dut):
     rng = rng_for("kills")
     column = Column(rng, 60000)
     settings = [
-        dict(latency=40, engine_time=(4, 40)),
-        dict(latency=90, jitter=40, foreign_rate=0.3, engine_time=(200, 900),
-             bp=Gate(rng, rate=0.5, stall_chance=0.01, stall=(20, 200)), oq=Gate(rng, rate=0.6)),
+        dict(step=12, latency=40, engine_time=(4, 40)),
+        dict(step=30, latency=90, jitter=40, foreign_rate=0.3, engine_time=(200, 900),
+             bp=dict(rate=0.5, stall_chance=0.01, stall=(20, 200)), oq=dict(rate=0.6)),
         # order-queue and ticket stalls, so that kills meet waiting entries and tickets
-        dict(latency=60, jitter=60, grant_rate=0.6, engine_time=(20, 300),
-             oq=Gate(rng, rate=0.3, stall_chance=0.02, stall=(10, 120)),
-             tk=Gate(rng, rate=0.4, stall_chance=0.02, stall=(5, 30))),
+        dict(step=20, latency=60, jitter=60, grant_rate=0.6, engine_time=(20, 300),
+             oq=dict(rate=0.3, stall_chance=0.02, stall=(10, 120)),
+             tk=dict(rate=0.4, stall_chance=0.02, stall=(5, 30))),
     ]
-    first = True
     for round_index, setting in enumerate(settings):
+        step = setting.pop("step")
         env = ChkEnv(dut, rng.randrange(1 << 30), **setting)
-        if first:
+        if round_index == 0:
             await env.reset()
-            first = False
         slots = Slots()
         for victim in range(24):
-            delay = victim * 23 + rng.randint(0, 22)
+            delay = victim * step + rng.randrange(step)
             stream = mixed(rng, column, rng.randint(3, 10), sizes=(0, 1500), compressed=0.5)
-            job = env.add(slots.job(f"r{round_index}_victim_{victim}", stream.bytes(), offset=rng.randrange(BEAT_BYTES)))
+            job = slots.job(f"r{round_index}_victim_{victim}", stream.bytes(), offset=rng.randrange(BEAT_BYTES))
             job.kill_after = delay
+            env.add(job)
             if victim % 6 == 5:
                 queued = env.add(slots.job(f"r{round_index}_queued_{victim}", mixed(rng, column, 3).bytes()))
                 queued.abort_queued = True
@@ -326,14 +309,10 @@ async def test_kills(dut):
 @cocotb.test()
 async def test_back_to_back(dut):
     """jobs back to back in all four slots, codec none and zlib, with framing errors and kills among them"""
-    rng = rng_for("back")
-    env = ChkEnv(dut, rng.randrange(1 << 30), latency=70, jitter=60, foreign_rate=0.25, blocked_rate=0.1,
-                 engine_time=(10, 400), tk=Gate(rng, rate=0.8),
-                 oq=Gate(rng, rate=0.7, stall_chance=0.002, stall=(20, 300)),
-                 bp=Gate(rng, rate=0.8, stall_chance=0.002, stall=(20, 300)))
-    await env.reset()
-    column = Column(rng, 60000)
-    slots = Slots()
+    rng, env, column, slots = await bench(dut, "back", 60000, latency=70, jitter=60, foreign_rate=0.25,
+                                          blocked_rate=0.1, engine_time=(10, 400), tk=dict(rate=0.8),
+                                          oq=dict(rate=0.7, stall_chance=0.002, stall=(20, 300)),
+                                          bp=dict(rate=0.8, stall_chance=0.002, stall=(20, 300)))
     for index in range(40):
         kind = rng.random()
         limit = rng.choice([LIMIT_MAX, 2000, 600])
