@@ -170,8 +170,10 @@ class Beat:
 class Streamer:
     # the stream client's side of hw_job's read streamer: register slice, landing slots,
     # delivery select under rd_data_room and a shared in-order output queue
-    def __init__(self, env, latency=60, jitter=0, grant_rate=1.0, foreign_rate=0.0, blocked_rate=0.0):
+    def __init__(self, env, latency=60, jitter=0, grant_rate=1.0, foreign_rate=0.0, blocked_rate=0.0,
+                 landing=STREAM_LANDING):
         self.env = env
+        self.landing_slots = landing
         self.rng = env.rng
         self.latency = latency
         self.jitter = jitter
@@ -216,7 +218,7 @@ class Streamer:
         env.pins["rd_req_ready"] = self.offer
 
         # grant from the slice
-        if self.slice and self.landing < STREAM_LANDING and self.rng.random() < self.grant_rate:
+        if self.slice and self.landing < self.landing_slots and self.rng.random() < self.grant_rate:
             job, address, beats = self.slice.popleft()
             if not (kill >> job.slot) & 1:
                 due = max(cycle + self.latency + self.rng.randint(0, self.jitter), self.last_due + 1)
@@ -295,11 +297,11 @@ class Streamer:
 
 class ChkEnv:
     def __init__(self, dut, seed, latency=60, jitter=0, grant_rate=1.0, foreign_rate=0.0, blocked_rate=0.0,
-                 oq=None, bp=None, tk=None, engine_time=(4, 40), kill_delay=(1, 8)):
+                 landing=STREAM_LANDING, oq=None, bp=None, tk=None, engine_time=(4, 40), kill_delay=(1, 8)):
         self.dut = dut
         self.pins = Pins(dut)
         self.rng = random.Random(seed)
-        self.streamer = Streamer(self, latency, jitter, grant_rate, foreign_rate, blocked_rate)
+        self.streamer = Streamer(self, latency, jitter, grant_rate, foreign_rate, blocked_rate, landing)
         self.oq_gate = Gate(self.rng, **(oq or {}))
         self.bp_gate = Gate(self.rng, **(bp or {}))
         self.tk_gate = Gate(self.rng, **(tk or {}))
@@ -327,13 +329,13 @@ class ChkEnv:
 
     def add(self, job):
         # every stream gets its own region, half of them above 4 GiB
-        regions = (len(job.stream) + 2 * PAGE_BYTES) // (1 << 20) + 1
+        regions = (len(job.stream) + 17 * PAGE_BYTES) // (1 << 20) + 1
         base = self.next_region << 20
         self.next_region += regions + self.rng.randrange(0, 8)
         if self.rng.random() < 0.5:
             base |= self.rng.randrange(1, 256) << 32
-        page = self.rng.randrange(0, 16) * PAGE_BYTES
-        job.place(base + page + job.offset, self.rng)
+        start = self.rng.randrange(0, 16 * PAGE_BYTES // BEAT_BYTES) * BEAT_BYTES
+        job.place(base + start + job.offset, self.rng)
         self.jobs.append(job)
         self.queue.append(job)
         for entry in job.entries:

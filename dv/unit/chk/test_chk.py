@@ -175,7 +175,8 @@ async def test_chunk_lengths(dut):
     stream = Stream(column).stored(1000).compressed(3000).stored(0)
     env.add(slots.job("limit_max", stream.bytes(), limit=LIMIT_MAX))
     stream = Stream(column).stored(10).header(LIMIT_MAX, True)
-    env.add(slots.job("length_max", stream.bytes(), limit=LIMIT_MAX - 1))
+    env.add(slots.job("length_max_over", stream.bytes(), limit=LIMIT_MAX - 1))
+    env.add(slots.job("length_max_past", stream.bytes(), limit=LIMIT_MAX))
 
     # codec none of 0, 1 and the block size
     for size in (0, 1, 128, 129, BLOCK_SIZE):
@@ -255,7 +256,7 @@ async def test_engines_busy(dut):
 async def test_stored_stalls(dut):
     """large stored chunks and codec none under bypass stalls, shared read data and read latency jitter"""
     rng, env, column, slots = await bench(dut, "stalls", 70000, latency=120, jitter=120, grant_rate=0.7,
-                                          foreign_rate=0.4, blocked_rate=0.2, oq=dict(rate=0.5),
+                                          foreign_rate=0.4, blocked_rate=0.2, landing=3, oq=dict(rate=0.5),
                                           bp=dict(rate=0.7, stall_chance=0.003, stall=(50, 1500)))
     for index in range(6):
         stream = mixed(rng, column, rng.randint(3, 8), sizes=(1, 12000), compressed=0.2)
