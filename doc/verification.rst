@@ -20,7 +20,8 @@ initial state. The memory port is a cocotbext-axi based memory model with settab
 latency, write-response latency, random latency and random backpressure on every channel.
 The register port is driven by cocotbext-axi's AXI4-Lite manager. Monitors check every
 write byte against the windows of the jobs in flight and the record order. The hardest
-units have their own testbenches (``dv/unit/stg``, ``dv/unit/hdr``).
+units have their own testbenches (``dv/unit/stg``, ``dv/unit/hdr``, ``dv/unit/inf``,
+``dv/unit/chk``).
 
 Bound SystemVerilog checkers (``dv/sva``) carry the protocol rules of every handshake, the
 FIFO and queue invariants of each unit and, at the top, the AXI4 and AXI4-Lite rules and
@@ -548,6 +549,103 @@ Test plan
        predicate and predicate AND bitmap jobs under random write latency, the predicate
        bitmap enable; inflate engines with fuzzed chunks decided by zlib
 
+Unit testbenches
+----------------
+
+Chunk walker (``dv/unit/chk``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The hw_chk testbench runs the unit of the main build (``INF_ENABLE`` 1) with ``hw_chk_sva``
+and the FIFO and reset checkers bound, and stands in for every neighbour of the unit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Neighbour
+     - Model
+   * - job table (hw_job)
+     - offers jobs on js in submission order once their slot is free, drives the slot's
+       descriptor fields until the slot is freed, kills a job 1 to 8 cycles after its error
+       and lowers the kill once ``chk_busy``, the read streamer, the engines and the bypass
+       hold nothing of the slot
+   * - read streamer (hw_job)
+     - two-entry request slice, up to 12 stream bursts in landing slots, read latency with
+       jitter, delivery select only under ``rd_data_room`` with at most six beats between
+       select and the unit, other clients' beats in the shared output queue, no beat of a
+       killed slot presented
+   * - inflate engines (hw_inf)
+     - an engine leaves ``inf_idle`` in the cycle after its ticket and stays busy for a set
+       number of cycles, or 2 to 4 cycles for a killed job; ``tk_ready`` with stalls
+   * - staging (hw_stg)
+     - ``oq_ready`` and ``bp_ready`` with stalls; an entry pushed while its slot is killed is
+       discarded
+
+The expected entries, tickets, stored bodies and framing errors of each job come from the
+reference model's walk of its stream (``orcmodel.chunks.walk``). A codec none job is one
+stored body. Streams are framed with ``orcmodel.chunks`` from column bytes written by the
+RLEv2 encoder, with Deflate bodies from zlib. The testbench checks:
+
+- every order-queue entry (producer, header offset, end of job)
+- every ticket (an idle engine, the entry's producer, body address, length, limit and
+  header offset)
+- every bypass byte, and lines of 128 bytes except the last line of a chunk
+- the code and stream offset of every error report
+- ``chk_busy`` while a job still owes an entry, a ticket or a line
+- that every stream beat selected under ``rd_data_room`` is taken at once
+- that every read lies within the beats of its job's stream
+
+A killed job must show a prefix of its entries. Every compressed entry that staging
+accepted must still get its ticket, and every accepted stored chunk must end with
+``bp_last``, cut short only by a line of 0 bytes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Cases
+   * - ``test_header_offsets``
+     - stored and compressed headers at each of the 64 byte offsets of a beat, 40 short
+       chunks at every seventh address offset, codec none at every address offset
+   * - ``test_chunk_lengths``
+     - stored and compressed chunks of 0 and 1 bytes, at the limit and one byte above it,
+       for limits of 1, 1,000 and 256 KiB (the block size), the largest limit, a length
+       field of 0x7F_FFFF, codec none of 0, 1, 128, 129 bytes and 256 KiB
+   * - ``test_stream_ends``
+     - stored and compressed last chunks cut after 0 to 4 bytes, one byte short and at
+       their end, at five beat offsets; past the end by one byte, with and without the
+       limit check ahead of it
+   * - ``test_tiny_chunks``
+     - 2,400 chunks of 0 to 3 bytes, a third of them compressed
+   * - ``test_engines_busy``
+     - compressed chunks while every engine is busy for 300 to 2,500 cycles, with ticket,
+       order-queue and bypass stalls of up to 800 cycles
+   * - ``test_stored_stalls``
+     - stored chunks up to 12 KB and codec none up to 60 KB under bypass stalls of up to
+       1,500 cycles, read latency of 120 to 240 cycles, three landing slots and other
+       clients' beats
+   * - ``test_kills``
+     - three rounds of 24 zlib and 6 codec none jobs killed at points spread over their
+       life, jobs aborted in the queue, and the next job in each slot byte-exact
+   * - ``test_back_to_back``
+     - 40 jobs without gaps in all four slots, with framing errors, cut streams and kills
+   * - ``test_kill_sweep``
+     - a job of four chunks killed at every cycle from its start to its end, alone and
+       under order-queue and bypass stalls, each followed by a job in another slot
+
+The seed is fixed (``SEED``, default 1). Run alone, the testbench reaches 178 of 182 lines
+and 220 of 223 branches of ``rtl/chk``. The lines missed are the ``default`` arms of the
+walker and the requester. The third branch missed is a one-byte take after a header's first
+byte, which no stream can produce, because a header byte at the end of a beat is always
+followed by two bytes at the start of the next. ``CHUNK_NO_INFLATE`` needs the build without
+inflate and is left to the top-level tests.
+
+A test listed in ``dv/unit/chk/known_issues.txt`` is reported but does not fail ``make
+test``, as in the top-level regression. The list is empty.
+
+Seeds 2 to 4 and 6 to 9 also pass. With seeds 5, 11, 12 and 16 the FIFO checkers of
+``hw_chk_rd`` stop the simulation at time 0, before the first clock edge, on the random
+initial state, so these seeds test nothing of the unit.
+
 Cover points
 ------------
 
@@ -660,7 +758,7 @@ Coverage
 
 The top-level and unit simulators are built with Verilator line and user coverage, so every
 run of ``make test`` leaves a ``coverage.dat`` in its run folder. ``make coverage`` collects
-those files from the regression in all four builds and from the three unit testbenches,
+those files from the regression in all four builds and from the unit testbenches,
 runs any test whose file is missing, merges them with ``verilator_coverage`` and prints the
 line and branch figures of ``rtl/`` for each unit. A unit is the folder under ``rtl/`` and
 the top is ``rtl/hw_orc.v``, so split or added files are counted with their folder. A

@@ -80,7 +80,7 @@ class Job:
         self.bodies = []
 
     def expect(self):
-        # chunk framing as the reference model walks it, never as the walker does
+        # expected entries and framing error from the reference model
         if not self.zlib:
             entries = [Entry(BYPASS, 0, self.stream)] if self.stream else []
             return entries + [Entry(EOJ, len(self.stream))], None
@@ -105,7 +105,7 @@ class Job:
         end += -end % BEAT_BYTES
         size = max(end - self.base, BEAT_BYTES)
         head = address - self.base
-        self.image = (rng.randbytes(head) + self.stream + rng.randbytes(size - head - len(self.stream)))
+        self.image = rng.randbytes(head) + self.stream + rng.randbytes(size - head - len(self.stream))
 
     def beat(self, address):
         offset = address - self.base
@@ -247,7 +247,7 @@ class Streamer:
         if beat.last:
             self.landing -= 1
 
-    def request(self, cycle, address, beats, slot):
+    def request(self, address, beats, slot):
         # hw_chk_sva asserts the burst shape, and the reads must stay within the job's own beats
         job = self.env.slot_job[slot]
         where = f"stream read {address:#012x} x{beats} slot {slot}"
@@ -260,7 +260,7 @@ class Streamer:
     def sample(self, cycle, room, ready):
         dut = self.env.dut
         if self.offer and int(dut.rd_req_valid.value):
-            self.request(cycle, int(dut.rd_req_addr.value), int(dut.rd_req_beats.value), int(dut.rd_req_slot.value))
+            self.request(int(dut.rd_req_addr.value), int(dut.rd_req_beats.value), int(dut.rd_req_slot.value))
             self.env.progress = cycle
 
         # the output register counts against the credit also in the cycle it is taken

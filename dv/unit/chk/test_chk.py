@@ -333,3 +333,25 @@ async def test_back_to_back(dut):
     await finish(env, "back to back")
     failed = sum(1 for job in env.jobs if job.fault is not None)
     assert failed >= 4, f"only {failed} jobs with a framing error"
+
+
+@cocotb.test()
+async def test_kill_sweep(dut):
+    """one job killed at every cycle of its life, with and without order-queue and bypass stalls"""
+    rng = rng_for("sweep")
+    column = Column(rng, 20000)
+    stream = Stream(column).stored(300).compressed(200).stored(130).compressed(40).stored(0).stored(1).bytes()
+    stalls = dict(oq=dict(rate=0.5, stall_chance=0.05, stall=(2, 12)), bp=dict(rate=0.5))
+    for round_index, setting in enumerate((dict(), stalls)):
+        env = ChkEnv(dut, rng.randrange(1 << 30), latency=30, engine_time=(2, 20), **setting)
+        if round_index == 0:
+            await env.reset()
+        slots = Slots()
+        for delay in range(0, 100 + 60 * round_index):
+            victim = slots.job(f"victim_{delay}", stream, offset=delay % BEAT_BYTES, slot=0)
+            victim.kill_after = delay
+            env.add(victim)
+            env.add(slots.job(f"next_{delay}", mixed(rng, column, 2).bytes(), offset=rng.randrange(BEAT_BYTES), slot=1))
+        await finish(env, f"kill sweep round {round_index}")
+        killed = sum(1 for job in env.jobs if job.killed)
+        assert killed >= 80, f"only {killed} of the swept jobs were killed before their end"
