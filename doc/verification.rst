@@ -642,9 +642,11 @@ inflate and is left to the top-level tests.
 A test listed in ``dv/unit/chk/known_issues.txt`` is reported but does not fail ``make
 test``, as in the top-level regression. The list is empty.
 
-Seeds 2 to 4 and 6 to 9 also pass. With seeds 5, 11, 12 and 16 the FIFO checkers of
-``hw_chk_rd`` stop the simulation at time 0, before the first clock edge, on the random
-initial state, so these seeds test nothing of the unit.
+Seeds 2 to 4, 6 to 9 and 13 to 15 also pass. With seeds 5, 11, 12 and 16 the FIFO checkers
+of ``hw_chk_rd`` stop the simulation at time 0, so these seeds test nothing of the unit.
+Verilator gives the copies of ``clk`` and ``rst_n`` inside ``hw_chk_rd`` random initial
+values of their own. When the copy of ``clk`` starts low, the clock input high and
+``rst_n`` high, the first evaluation is a clock edge on the random state, ahead of reset.
 
 Cover points
 ------------
