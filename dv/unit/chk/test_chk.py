@@ -98,8 +98,8 @@ async def finish(env, name):
     cycles = await env.run()
     await env.settle()
     env.log_cover(name)
-    headers = sum(job.chunk_count for job in env.jobs)
-    env.dut._log.info(f"PASS {name}: {len(env.jobs)} jobs, {headers} chunks in {cycles} cycles")
+    chunk_total = sum(job.chunk_count for job in env.jobs)
+    env.dut._log.info(f"PASS {name}: {len(env.jobs)} jobs, {chunk_total} chunks in {cycles} cycles")
     return cycles
 
 
