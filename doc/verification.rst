@@ -200,6 +200,56 @@ testbench hit once, and these FIFOs never filled: the hw_chk line FIFO and burst
 the hw_hdr transition FIFO, the read order FIFOs and output queue, and the write address
 queue.
 
+The fill tests (``test_fill``) were written for these points, and every job in them is checked
+against the model. On a coverage build of the main configuration they hit ``c_err_wait`` ten
+times in ``test_fill_errors_together``, where the body reads of up to eight failing chunks are
+answered together, and the full cover of the hw_hdr transition FIFO in
+``test_fill_tiny_chunks``, where chunks of one to three bytes queue behind a held write channel.
+The other five full covers are still not hit. The depths below are the parameter suffixes of the
+checker modules in ``coverage.dat``. The highest counts were read from ``fifo_count`` through VPI
+in the same runs, with a probe that is not part of the testbench.
+
+.. list-table::
+   :header-rows: 1
+
+   * - FIFO
+     - Depth
+     - Highest count
+     - Why it does not fill
+   * - hw_chk line FIFO (``u_chk.u_pack.u_line``)
+     - 4
+     - 3
+     - The packer pushes on a credit of four lines (``pk_credit``). In
+       ``test_fill_bypass_capped`` the bypass was held until the engine's reads were answered
+       after 5,000 cycles, and the FIFO stayed at three lines, which fits a credit that also
+       counts the line in the bypass output register.
+   * - hw_chk burst tracker (``u_chk.u_rd.u_trk``)
+     - 16
+     - 15
+     - The stream client holds at most 12 landing slots. With 12 stream bursts outstanding at
+       the port (``test_fill_stream_reads``, 700-cycle reads) the walker had three more
+       requests waiting for a grant, one short of a full tracker.
+   * - read order FIFOs (``u_job.u_rd.u_land.g_order``, arrival and delivery)
+     - 16
+     - 12 for the stream, 3 for an engine
+     - Each one holds the landing slots of one client, and no client can hold all 16. The
+       stream takes at most 12, an engine leaves one to the bitmap reader and the bitmap reader
+       leaves two to the engines.
+   * - read output queue (``u_job.u_rd.u_land.u_outq``)
+     - 5
+     - 1
+     - The engines and the bitmap reader always take their beats, and a stream beat is selected
+       only when hw_chk has room for every beat in flight. The output register therefore never
+       waits, and the queue empties as fast as it fills.
+   * - write address queue (``u_job.u_wr.u_wmux.u_wq``)
+     - 8
+     - 4
+     - With W held, at most three bursts were accepted on AW, both for the single-beat output
+       and bitmap bursts of four jobs and for records ahead of a long bitmap job
+       (``test_fill_write_queue``). Four is also the number of beats that the write data FIFO
+       and the W register hold, which suggests that a burst is loaded only once its beats can
+       leave the buffers.
+
 Make targets
 ------------
 
@@ -280,6 +330,17 @@ Test plan
      - a refined bitmap of 40,000 rows with almost none selected, held behind a stalled
        write address channel for 4,000 cycles, which fills the register slices of the
        bitmap path
+   * - FIFO fill (``test_fill``)
+     - a 48 KB codec-none stream on 700-cycle reads, then under random read latency,
+       interleaved read data and R stalls of 50%; a stored chunk of 86 KB behind a compressed
+       chunk whose engine reads wait 5,000 cycles; stored chunks of one to three bytes behind a
+       write address or write data channel held for 3,000 cycles; single-beat output and bitmap
+       bursts of four jobs, and three rejected jobs ahead of a bitmap job, behind W held for
+       3,000 cycles; 40 short jobs under W stalls of 80%
+   * - Engine faults together (``test_fill_errors_together``)
+     - six jobs of eight compressed chunks that end in literal/length code 286 after 0 to 40
+       literals, whose body reads are answered together, then three rounds of four jobs with
+       two such chunks each, then a clean zlib job
    * - Bus errors
      - RRESP error, BRESP error mid-job, BRESP error on the last output burst, BRESP error
        on a record write
@@ -690,8 +751,10 @@ arms return each state machine to idle from an encoding that no input can produc
 ``code_bits`` sizes the field extractors.
 
 The covers of the protocol checkers are printed beside the cover points and do not fail
-the target. Seven of them are never hit. The full covers of six ``hw_fifo`` instances are
-not reached, which are the FIFOs named under Checkers. The spare register of hw_inf's
+the target. Seven of them were never hit before ``test_fill`` was added: the full covers of
+six ``hw_fifo`` instances, which are the FIFOs named under Checkers, and the ticket slice
+below. ``test_fill`` hits the full cover of the hw_hdr transition FIFO in its own runs, and
+the merged report of the whole regression has not been run since. The spare register of hw_inf's
 ticket slice (the ``hw_skid`` of width 123) is never filled. The chunk walker sends a ticket only to an engine reported idle, and the
 engine of a ticket held in the slice is idle (``hw_inf_sva``), so the head leaves in the
 cycle after it arrives. In ``test_inflate_four_jobs`` and
