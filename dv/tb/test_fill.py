@@ -119,7 +119,7 @@ async def test_fill_stream_reads(dut):
 
 @cocotb.test(timeout_time=10, timeout_unit="ms")
 async def test_fill_bypass_capped(dut):
-    """stored chunks behind a compressed chunk whose engine reads wait fill the bypass up to its page share"""
+    """a stored chunk behind a compressed chunk whose engine reads wait fills the bypass up to its page share"""
     env = await orc.make_env(dut, "test_fill_bypass_capped", enable=False)
     assert env.inf_enable, "the compressed head chunk needs an INF_ENABLE = 1 build"
     env.mem.set_latency(read=30)
@@ -129,7 +129,7 @@ async def test_fill_bypass_capped(dut):
     # one stored chunk far over the 32-page share of a producer that is not the head
     head = 2000
     stream = chunks.frame(data, [(head, chunks.ZLIB), (len(data) - head, chunks.STORED)])
-    job = env.job(stream, len(values), codec=CODEC_ZLIB, label="stored chunks behind a waiting engine")
+    job = env.job(stream, len(values), codec=CODEC_ZLIB, label="stored chunk behind a waiting engine")
     read = []
     env.mem.read_observers.append(lambda burst: read.append((cycle_now(), burst.ident, burst.beats)))
     await env.submit(job)
