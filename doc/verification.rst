@@ -194,7 +194,7 @@ The new checkers were run on 81 top-level tests of the main build, which cover e
 on the five tests of the build without inflate and filter, and on the three unit
 testbenches. One assertion was wrong and was corrected. ``fifo_pointers`` first took the
 pointer gap in the pointer width, which wraps at a power of two, and fired on the FIFOs of
-depth 3, 7 and 10 (the write data FIFO, the read output queue and the inflate command FIFO).
+depth 3, 5 and 10 (the write data FIFO, the read output queue and the inflate command FIFO).
 It now takes the gap modulo the depth. No assertion found a design fault. In those top-level
 runs no engine error report waited for its grant (``c_err_wait``), which the inflate unit
 testbench hit once, and these FIFOs never filled: the hw_chk line FIFO and burst tracker,
