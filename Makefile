@@ -67,7 +67,7 @@ test: test-model test-unit test-top
 test-model:
 	cd dv/model && $(PYTHON) -m pytest -q tests
 
-UNIT_TESTS = stg hdr inf
+UNIT_TESTS = stg hdr inf flt
 .PHONY: $(addprefix test-unit-,$(UNIT_TESTS)) $(addprefix coverage-unit-,$(UNIT_TESTS)) coverage-top
 
 test-unit: $(addprefix test-unit-,$(UNIT_TESTS))
