@@ -13,7 +13,10 @@ ifeq ($(RTL_COVERAGE),1)
 else
   SIM_DIR = $(BUILD_DIR)/sim_plain
 endif
-RESULTS = $(BUILD_DIR)/results.xml
+RUN_DIR = $(BUILD_DIR)/run
+JOBS ?= $(shell nproc)
+# under a make -j that already runs, the runs take their slots from its jobserver
+PARALLEL = $(if $(findstring --jobserver-auth,$(MAKEFLAGS)),,-j$(JOBS))
 # hw_orc_cover.sv holds the partial-beat covers of hw_flt; its binds to other units find no instance here
 FLT_CHECKERS = $(addprefix $(SVA_DIR)/,hw_flt_sva.sv hw_flt_bmi_sva.sv hw_flt_compact_sva.sv hw_flt_slice_sva.sv \
   hw_skid_sva.sv hw_fifo_sva.sv hw_reset_sva.sv hw_orc_cover.sv)
@@ -47,14 +50,12 @@ else
 
 SUB = $(MAKE) --no-print-directory -f $(UNIT_DIR)/Makefile FLT_SIM=1 BUILD_DIR=$(BUILD_DIR) RTL_DIR=$(RTL_DIR) SVA_DIR=$(SVA_DIR) \
   MODEL_DIR=$(MODEL_DIR) RTL_COVERAGE=$(RTL_COVERAGE)
-
-# a results file with no test case, or any failure or error, fails the target
-check_results = $(PYTHON) -c 'import sys, xml.etree.ElementTree as T; \
-cases = list(T.parse(sys.argv[1]).getroot().iter("testcase")); \
-bad = [c.get("name") for c in cases if c.find("failure") is not None or c.find("error") is not None or c.find("skipped") is not None]; \
-[print("failed: " + n) for n in bad]; \
-print("%d passed, %d failed" % (len(cases) - len(bad), len(bad))); \
-sys.exit(1 if bad or not cases else 0)'
+# runs use the model made by the build target as it is, because parallel runs that each
+# rebuilt it after a source change would write into one folder at once
+RUN = $(SUB) -o $(SIM_DIR)/Vtop -o $(SIM_DIR)/Vtop.mk
+SUMMARY = $(PYTHON) $(UNIT_DIR)/summary.py
+TESTS := $(shell sed -n 's/^async def \(test_[a-z0-9_]*\).*/\1/p' $(UNIT_DIR)/test_flt.py)
+SUB_VARS = BUILD_DIR=$(BUILD_DIR) RTL_DIR=$(RTL_DIR) SVA_DIR=$(SVA_DIR) MODEL_DIR=$(MODEL_DIR) RTL_COVERAGE=$(RTL_COVERAGE)
 
 .PHONY: test build mutant-build mutant-run coverage-data clean
 
@@ -62,28 +63,32 @@ mutant-build mutant-run: RTL_COVERAGE = 0
 
 build:
 	@mkdir -p $(BUILD_DIR)
-	@$(SUB) sim-build
+	@$(SUB) sim-build > $(BUILD_DIR)/build.log 2>&1 || { tail -n 40 $(BUILD_DIR)/build.log; exit 1; }
 
+# every test is its own simulation, so that an assertion that stops one leaves the others running
 test: build
-	@rm -f $(RESULTS) $(BUILD_DIR)/coverage.dat
-	@cd $(BUILD_DIR) && $(SUB) COCOTB_RESULTS_FILE=$(RESULTS) > $(BUILD_DIR)/test.log 2>&1 || true
-	@grep -E '^\s*[0-9.]+ns (INFO|WARNING|ERROR).*(PASS|FAIL|RATE|COVER)' $(BUILD_DIR)/test.log || true
-	@test -f $(RESULTS) || { echo "no results file, see $(BUILD_DIR)/test.log"; exit 1; }
-	@$(check_results) $(RESULTS)
+	@rm -rf $(RUN_DIR)
+	@$(MAKE) --no-print-directory -f $(UNIT_DIR)/Makefile $(PARALLEL) $(SUB_VARS) $(addprefix run-,$(TESTS))
+	@$(SUMMARY) $(RUN_DIR) $(TESTS)
+
+run-%:
+	@mkdir -p $(RUN_DIR)/$*
+	@cd $(RUN_DIR)/$* && $(RUN) COCOTB_RESULTS_FILE=$(RUN_DIR)/$*/results.xml COCOTB_TEST_FILTER='test_flt.$*$$' \
+	  > $(RUN_DIR)/$*/test.log 2>&1 || true
 
 mutant-build: build
 
+# a planted fault is caught by any failure, a listed known issue included
 mutant-run:
-	@rm -f $(RESULTS)
-	@cd $(BUILD_DIR) && $(SUB) COCOTB_RESULTS_FILE=$(RESULTS) COCOTB_TEST_FILTER="$(MUTANT_TEST)$$" > $(BUILD_DIR)/mutant.log 2>&1 || true
-	@test -f $(RESULTS) || { echo "no results file, see $(BUILD_DIR)/mutant.log"; exit 1; }
-	@$(check_results) $(RESULTS)
+	@rm -rf $(BUILD_DIR)/mutant/$(MUTANT_TEST)
+	@$(MAKE) --no-print-directory -f $(UNIT_DIR)/Makefile $(SUB_VARS) RUN_DIR=$(BUILD_DIR)/mutant run-$(MUTANT_TEST)
+	@$(SUMMARY) --strict $(BUILD_DIR)/mutant $(MUTANT_TEST)
 
-# coverage of the last test run, running the tests when it has no data
+# coverage of the last test run, running the tests when one of them has no data
 coverage-data:
-	@$(if $(wildcard $(BUILD_DIR)/coverage.dat),true,$(MAKE) --no-print-directory -f $(UNIT_DIR)/Makefile \
-		BUILD_DIR=$(BUILD_DIR) RTL_DIR=$(RTL_DIR) SVA_DIR=$(SVA_DIR) MODEL_DIR=$(MODEL_DIR) test || true)
-	@printf '%s\n' $(BUILD_DIR)/coverage.dat > $(BUILD_DIR)/coverage_files.txt
+	@$(if $(strip $(foreach t,$(TESTS),$(if $(wildcard $(RUN_DIR)/$(t)/coverage.dat),,$(t)))), \
+	  $(MAKE) --no-print-directory -f $(UNIT_DIR)/Makefile $(SUB_VARS) test || true,true)
+	@printf '%s\n' $(foreach t,$(TESTS),$(RUN_DIR)/$(t)/coverage.dat) > $(BUILD_DIR)/coverage_files.txt
 
 clean:
 	rm -rf $(BUILD_DIR)

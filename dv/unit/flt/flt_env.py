@@ -64,14 +64,17 @@ class Job:
     name: str = ""
     kill_tokens: int = None
     kill_beats: int = None
+    kill_bitmap_beats: int = None
     kill_reads: int = None
     kill_cycles: int = None
+    read_gate: dict = None
     slot: int = None
     start_cycle: int = None
     fed: int = 0
     rows_fed: int = 0
     fed_eoj: bool = False
     beats: int = 0
+    bitmap_beats: int = 0
     out: bytearray = field(default_factory=bytearray)
     bits: bytearray = field(default_factory=bytearray)
     ob_partial: bool = False
@@ -302,6 +305,7 @@ class Harness:
                 continue
             if ((job.kill_tokens is not None and job.fed >= job.kill_tokens)
                     or (job.kill_beats is not None and job.beats >= job.kill_beats)
+                    or (job.kill_bitmap_beats is not None and job.bitmap_beats >= job.kill_bitmap_beats)
                     or (job.kill_reads is not None and job.reads >= job.kill_reads)
                     or (job.kill_cycles is not None and self.cycle - job.start_cycle >= job.kill_cycles)):
                 self.kill_job(job)
@@ -363,7 +367,7 @@ class Harness:
 
         # read data, in request order, never for a killed slot
         self.beat = None
-        if self.bursts and self.bursts[0]["due"] <= self.cycle and rng.random() >= self.beat_gap:
+        if self.bursts and self.bursts[0]["due"] <= self.cycle and rng.random() >= self.beat_gap and self.gate_open():
             burst = self.bursts[0]
             job = burst["job"]
             offset = burst["addr"] - job.desc.bmi_addr
@@ -376,6 +380,15 @@ class Harness:
             self.put("rd_data_last", 0)
             if rng.random() < 0.2:
                 self.put("rd_data", rng.getrandbits(8 * BEAT))
+
+    def gate_open(self):
+        # a gated beat waits until the job has fed the rows its gate names
+        burst = self.bursts[0]
+        job = burst["job"]
+        if not job.read_gate:
+            return True
+        beat = (burst["addr"] - job.desc.bmi_addr) // BEAT
+        return job.rows_fed >= job.read_gate.get(beat, 0)
 
     def sample(self):
         dut = self.dut
@@ -522,6 +535,7 @@ class Harness:
                 f"{job}: bitmap bytes {start} to {start + size}: got {data.hex()} expected "
                 f"{want[start:start + size].hex()}")
             job.bits += data
+            job.bitmap_beats += 1
         self.bb_taken += 1
 
     async def run(self, max_cycles=400000):

@@ -3,7 +3,7 @@ import random
 
 import cocotb
 
-from flt_env import BEAT, LANES, PAGE, Harness, make_job, random_values, value_range
+from flt_env import BEAT, LANES, PAGE, ROWS_PER_BEAT, Harness, make_job, random_values, value_range
 from orcmodel import Mode, Op
 from orcmodel.rlev2 import MASK64
 
@@ -208,6 +208,23 @@ async def test_bitmap_slow_reads(dut):
 
 
 @cocotb.test()
+async def test_bitmap_read_timing(dut):
+    """Each bitmap-in beat held back until a set number of rows before its own, so that it lands
+    in the cycles around the one that finishes the beat before it."""
+    rng = random.Random(SEED + 11)
+    jobs = []
+    beats = 12
+    for n in range(6):
+        count = ROWS_PER_BEAT * beats - rng.randint(0, 40)
+        values = random_values(rng, count, 0, False)
+        gate = {beat: ROWS_PER_BEAT * beat - LANES * ((beat + n) % 8) for beat in range(1, beats)}
+        jobs.append(make_job(rng, values, width=0, mode=Mode.BITMAP, bitmap=random_bitmap(rng, count, 0.5),
+                             split="full", name=f"read timing {n}", read_gate=gate))
+    await run_jobs(dut, rng, jobs, "bitmap read timing", valid=1.0, ob_ready=1.0, req_ready=1.0, latency=(1, 2),
+                   beat_gap=0.0)
+
+
+@cocotb.test()
 async def test_lane_masks(dut):
     """Every 16-lane selection mask once, by predicate or by bitmap, one width a quarter."""
     rng = random.Random(SEED + 3)
@@ -276,21 +293,36 @@ async def test_kills(dut):
     """Jobs killed on input, output and read events, between clean jobs in the other slots."""
     rng = random.Random(SEED + 6)
     jobs = []
-    for n in range(48):
-        job = random_job(rng, f"kill {n}", count=rng.randint(0, 1500))
+    for n in range(120):
+        job = random_job(rng, f"kill {n}", count=rng.choice((rng.randint(0, 100), rng.randint(0, 1500))))
         if n % 2:
             tokens = len(job.sizes)
-            kind = rng.choice(("tokens", "tokens", "beats", "reads", "cycles"))
+            kind = rng.choice(("tokens", "tokens", "beats", "bitmap", "reads", "cycles"))
             if kind == "tokens":
                 job.kill_tokens = rng.choice((0, 1, tokens // 2, tokens, tokens + 1))
             elif kind == "beats":
                 job.kill_beats = rng.choice((1, 2, max(1, len(job.expected.output) // BEAT // 2)))
+            elif kind == "bitmap" and job.bmo:
+                job.kill_bitmap_beats = 1
             elif kind == "reads" and job.window_beats:
                 job.kill_reads = rng.randint(1, (job.window_beats + 15) // 16)
             else:
                 job.kill_cycles = rng.randint(1, 60)
         jobs.append(job)
     await run_jobs(dut, rng, jobs, "kills", ob_ready=0.5, bb_ready=0.5, latency=(3, 80), stall=(0.01, 40))
+
+
+@cocotb.test()
+async def test_input_kills(dut):
+    """Jobs killed before their end-of-job token reaches the unit, under output stalls."""
+    rng = random.Random(SEED + 10)
+    jobs = []
+    for n in range(80):
+        job = random_job(rng, f"input kill {n}", count=rng.choice((rng.randint(1, 100), rng.randint(1, 1500))))
+        if n % 2:
+            job.kill_tokens = rng.randint(0, len(job.sizes))
+        jobs.append(job)
+    await run_jobs(dut, rng, jobs, "input kills", ob_ready=0.4, bb_ready=0.4, latency=(3, 80), stall=(0.01, 40))
 
 
 @cocotb.test()
