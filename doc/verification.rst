@@ -20,7 +20,8 @@ initial state. The memory port is a cocotbext-axi based memory model with settab
 latency, write-response latency, random latency and random backpressure on every channel.
 The register port is driven by cocotbext-axi's AXI4-Lite manager. Monitors check every
 write byte against the windows of the jobs in flight and the record order. The hardest
-units have their own testbenches (``dv/unit/stg``, ``dv/unit/hdr``).
+units have their own testbenches (``dv/unit/stg``, ``dv/unit/hdr``, ``dv/unit/inf``,
+``dv/unit/flt``).
 
 Bound SystemVerilog checkers (``dv/sva``) carry the protocol rules of every handshake, the
 FIFO and queue invariants of each unit and, at the top, the AXI4 and AXI4-Lite rules and
@@ -582,6 +583,93 @@ error. The staging points recompute each word's syndrome at the bank read, so a 
 in a data bit, a single flip in a check bit and a double flip are told apart for each of
 the 16 word positions. The outstanding limits are counted at the memory port.
 
+Filter unit testbench
+---------------------
+
+The hw_flt testbench (``dv/unit/flt``) stands in for hw_dec, hw_job, the read streamer and
+the two writers. Each job is encoded with the project's RLEv2 encoder and run through the
+reference model with its bitmap-in window, which gives the output bytes, the bitmap-out
+bytes, the value count and the selected rows. The encoder's values are fed on ``dv_*`` in
+tokens of 1 to 16 values (whole lane groups, runs of 3 to 10, random sizes or one value at
+a time) with random data in the unused lanes and in the end-of-job token. Bitmap-in
+requests are answered in order from the job's window after a random latency, with random
+data in the padding bits and past the window. The job fields of a free slot are random.
+
+Every output and bitmap-out beat is compared with the model's bytes when it is taken. A job
+may end with one partial beat only, and its end-of-job token must carry no bytes, the count
+in ``ob_values`` and the model's selected rows in ``ob_rows``. Beats must leave in job
+order. Bitmap-in reads must follow each other from the start of the window and stay inside
+it and inside a 4 KiB page, and a job that ends must have read the whole window. A kill is
+held until ``flt_busy`` of its slot has been low for a cycle, as hw_job holds it, and the
+beats taken before it must match the start of the model's result. ``flt_busy`` must be low
+after the last job. The build binds the unit and library checkers and
+``hw_orc_cover.sv``, whose partial-beat cover points sit on hw_flt. Each test runs in its own
+simulation, and ``FLT_SEED`` (default 1) changes the cases.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Cases
+   * - ``test_filter_modes``
+     - each filter mode at every width, signed and unsigned, predicate mode with and without
+       bitmap-out
+   * - ``test_predicate_bounds``
+     - every operator against the limits of each width and one step inside and past them,
+       the 64-bit limits and a bound equal to a value in its low bits only, all 36 operator
+       pairs with equal bounds, and range bounds crossed and in order
+   * - ``test_bitmap_patterns``
+     - bitmap-in of every row, no row, alternating rows (0x55 and 0xAA), the first or the last
+       row, the first and last rows of every 64-row word and 512-row beat, sparse and dense
+       random rows, for 15 counts from 1 to 4,103, with windows that start on a 4 KiB page
+       or cross one
+   * - ``test_bitmap_slow_reads``
+     - bitmap-in beats about 40 cycles apart, so tokens wait for the beat they reach into
+   * - ``test_bitmap_read_timing``
+     - each bitmap-in beat held until 0 to 7 tokens before the end of the beat ahead, so it
+       lands in the cycles where the two-beat window moves
+   * - ``test_lane_masks``
+     - each of the 65,536 masks of a 16-lane token once, by predicate at 8 and 32 bits and by
+       bitmap-in at 16 and 64 bits
+   * - ``test_beat_ends``
+     - a last output beat ending at every value position at every width, in mode none and
+       with a predicate that drops rows in between
+   * - ``test_backpressure``
+     - random jobs with ``ob_ready`` and ``bb_ready`` at 30%, tokens offered at 40%, bitmap-in
+       latency of 20 to 200 cycles and stalls of up to 300 cycles
+   * - ``test_kills``
+     - 120 random jobs, every second one killed at its first, middle or last token, after its
+       end-of-job token, after one or more output beats, after its first bitmap-out beat or
+       bitmap-in read, or after a random delay
+   * - ``test_input_kills``
+     - 80 random jobs, every second one killed before its end-of-job token, under output stalls
+   * - ``test_kill_slot_reuse``
+     - jobs of changing settings in one slot, two in three killed, the slot given its next job
+       in the cycle in which the kill falls
+   * - ``test_back_to_back``
+     - 80 jobs of changing settings at full rate in every slot in turn, the last 16 of them
+       bitmap jobs
+
+The bitmap-in window starts on a 64-byte boundary with row 0 in bit 0, so a window cannot
+start mid-byte. A token can start at any row, so its bits start mid-byte and can cross a
+64-row word or a 512-row beat, which the random token sizes cover.
+
+With the default seed the 12 tests simulate about 137,000 cycles and took 69 s with two
+runs in parallel on the shared machine. 11 pass. ``test_kills`` fails on two assertions of
+``hw_flt_sva``, which is listed in ``dv/unit/flt/known_issues.txt`` and counted apart by
+``make test``. A kill that rises as a job's partial last beat is taken leaves the job's
+end-of-job token in the output slice, and the slice presents it for one more cycle, as the
+architecture allows. ``bytes_total`` compares that token with the byte count that the kill
+has cleared, and ``ob_hold`` indexes ``job_kill`` with the ``ob_slot`` of the following
+cycle, not with the slot of the held token. With both conditions limited to a slot that is
+not killed, in a copy of the checker, ``test_kills`` passes.
+
+From this bench alone hw_flt has 174 of 179 lines (97.2%) and 168 of 172 branches (97.7%).
+The misses are in ``hw_flt_bmi.v``: the moves to ``BMI_DRAIN`` from ``BMI_PLAN`` and
+``BMI_REQUEST``, the wait in ``BMI_DRAIN`` for beats in flight and the ``default`` arm. A
+job's last token takes its bits from the last bitmap-in beat, so the reader never sees the
+end of its job while reads are left to issue or beats are in flight.
+
 Sign-off
 --------
 
@@ -660,7 +748,7 @@ Coverage
 
 The top-level and unit simulators are built with Verilator line and user coverage, so every
 run of ``make test`` leaves a ``coverage.dat`` in its run folder. ``make coverage`` collects
-those files from the regression in all four builds and from the three unit testbenches,
+those files from the regression in all four builds and from the unit testbenches,
 runs any test whose file is missing, merges them with ``verilator_coverage`` and prints the
 line and branch figures of ``rtl/`` for each unit. A unit is the folder under ``rtl/`` and
 the top is ``rtl/hw_orc.v``, so split or added files are counted with their folder. A

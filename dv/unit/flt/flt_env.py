@@ -1,4 +1,3 @@
-import random
 from dataclasses import dataclass, field
 
 import cocotb
@@ -83,7 +82,6 @@ class Job:
     bb_done: bool = False
     killed: bool = False
     done: bool = False
-    read_next: int = 0
     reads: int = 0
     read_beats: int = 0
 
@@ -498,13 +496,10 @@ class Harness:
             data = int(dut.ob_data.value).to_bytes(BEAT, "little")[:size]
             start = len(job.out)
             if data != want[start:start + size]:
-                for index, (got, exp) in enumerate(zip(data, want[start:start + size])):
-                    if got != exp:
-                        break
-                else:
-                    index = min(size, len(want) - start)
-                raise AssertionError(f"{job}: output byte {start + index} of {len(want)}: got "
-                                     f"{data[index:index + 8].hex()} expected {want[start + index:start + index + 8].hex()}")
+                index = next((i for i, (got, exp) in enumerate(zip(data, want[start:])) if got != exp), 0)
+                first = start + index
+                raise AssertionError(f"{job}: output byte {first} of {len(want)}: got {data[index:index + 8].hex()} "
+                                     f"expected {want[first:first + 8].hex()}")
             job.out += data
             job.beats += 1
         self.ob_taken += 1

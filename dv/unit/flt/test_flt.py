@@ -13,7 +13,7 @@ SPLITS = ("random", "full", "runs", "ones")
 
 
 def pass_all(signed):
-    # operator B that every value meets
+    # an operator and bound that every value meets
     return Op.GE, -(1 << 63) if signed else 0
 
 
@@ -24,10 +24,17 @@ def random_predicate(rng, values, width, signed):
                 bound_b=rng.choice(picks))
 
 
+def rows_to_bitmap(rows):
+    # row r is bit r mod 8 of byte r / 8
+    bitmap = bytearray((len(rows) + 7) // 8)
+    for row, marked in enumerate(rows):
+        bitmap[row >> 3] |= int(marked) << (row & 7)
+    return bytes(bitmap)
+
+
 def random_bitmap(rng, count, density=None):
     density = rng.choice((0.05, 0.5, 0.95)) if density is None else density
-    rows = [rng.random() < density for _ in range(count)]
-    return bytes(sum(rows[8 * i + b] << b for b in range(8) if 8 * i + b < count) for i in range((count + 7) // 8))
+    return rows_to_bitmap([rng.random() < density for _ in range(count)])
 
 
 def random_job(rng, name, count=None, width=None, signed=None, mode=None, split=None, **extra):
@@ -160,7 +167,7 @@ def pattern_bitmap(pattern, count, rng):
         rows = [rng.random() < 0.02 for _ in range(count)]
     else:
         rows = [rng.random() < 0.6 for _ in range(count)]
-    return bytes(sum(rows[8 * i + b] << b for b in range(8) if 8 * i + b < count) for i in range(size))
+    return rows_to_bitmap(rows)
 
 
 @cocotb.test()
@@ -176,11 +183,10 @@ async def test_bitmap_patterns(dut):
             signed = rng.random() < 0.5
             values = random_values(rng, count, width, signed)
             mode = rng.choice((Mode.BITMAP, Mode.PRED_BITMAP))
-            settings = dict(op_a=Op.NE, bound_a=rng.choice(values), op_b=pass_all(signed)[0],
-                            bound_b=pass_all(signed)[1])
+            op_pass, bound_pass = pass_all(signed)
+            settings = dict(op_a=op_pass, bound_a=bound_pass, op_b=op_pass, bound_b=bound_pass)
             if rng.random() < 0.5:
-                settings = dict(zip(("op_b", "bound_b"), pass_all(signed)), op_a=pass_all(signed)[0],
-                                bound_a=pass_all(signed)[1])
+                settings.update(op_a=Op.NE, bound_a=rng.choice(values))
             # the window starts a few beats short of a page end, or on a page
             bmi_addr = 0x7_0000_0000 + PAGE * rng.randint(1, 50) - BEAT * rng.choice((0, 1, 3, 15, 17))
             jobs.append(make_job(rng, values, width=width, signed=signed, mode=mode,
@@ -253,7 +259,7 @@ async def test_lane_masks(dut):
 
 @cocotb.test()
 async def test_beat_ends(dut):
-    """Jobs ending at every byte position of the last output beat, at every width."""
+    """Jobs ending at every value position of the last output beat, at every width."""
     rng = random.Random(SEED + 4)
     jobs = []
     for width in WIDTHS:
