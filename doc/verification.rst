@@ -654,21 +654,28 @@ The bitmap-in window starts on a 64-byte boundary with row 0 in bit 0, so a wind
 start mid-byte. A token can start at any row, so its bits start mid-byte and can cross a
 64-row word or a 512-row beat, which the random token sizes cover.
 
-With the default seed the 12 tests simulate about 137,000 cycles and took 69 s with two
-runs in parallel on the shared machine. 11 pass. ``test_kills`` fails on two assertions of
-``hw_flt_sva``, which is listed in ``dv/unit/flt/known_issues.txt`` and counted apart by
-``make test``. A kill that rises as a job's partial last beat is taken leaves the job's
+With the default seed the 12 tests simulate about 141,000 cycles and took 39 to 69 s with
+two runs in parallel on the shared machine. 11 pass. ``test_kills`` fails on two assertions of
+``hw_flt_sva``. It is listed in ``dv/unit/flt/known_issues.txt``, and ``make test`` counts
+it apart. A kill that rises as a job's partial last beat is taken leaves the job's
 end-of-job token in the output slice, and the slice presents it for one more cycle, as the
 architecture allows. ``bytes_total`` compares that token with the byte count that the kill
 has cleared, and ``ob_hold`` indexes ``job_kill`` with the ``ob_slot`` of the following
-cycle, not with the slot of the held token. With both conditions limited to a slot that is
-not killed, in a copy of the checker, ``test_kills`` passes.
+cycle, not with the slot of the held token. With ``bytes_total`` limited to a slot that is
+not killed and ``ob_hold`` indexed by ``$past(ob_slot)``, in a copy of the checker,
+``test_kills`` passes.
 
 From this bench alone hw_flt has 174 of 179 lines (97.2%) and 168 of 172 branches (97.7%).
 The misses are in ``hw_flt_bmi.v``: the moves to ``BMI_DRAIN`` from ``BMI_PLAN`` and
 ``BMI_REQUEST``, the wait in ``BMI_DRAIN`` for beats in flight and the ``default`` arm. A
 job's last token takes its bits from the last bitmap-in beat, so the reader never sees the
 end of its job while reads are left to issue or beats are in flight.
+
+Twelve faults were planted by hand in a copy of hw_flt, each chosen by a plusarg, and every
+test ran against each of them. Eleven were caught by tests other than ``test_kills``. The
+twelfth removes the kill bypass of the packer's run offset, which matters only when a token
+of the next job loads in the first cycle of a kill, and the in-order token stream never
+offers one there.
 
 Sign-off
 --------
