@@ -1,0 +1,645 @@
+module hw_job_wr_formal (
+    clk,
+    cfg_out_addr,
+    cfg_out_cap,
+    cfg_bmo_addr,
+    cfg_bmo_en,
+    cfg_count,
+    ob_valid,
+    ob_bytes,
+    ob_slot,
+    ob_eoj,
+    bb_valid,
+    bb_bytes,
+    bb_slot,
+    bb_eoj,
+    rec_valid,
+    rec_addr,
+    rec_slot,
+    job_kill,
+    m_axi_awready,
+    m_axi_wready,
+    m_axi_bid,
+    m_axi_bresp,
+    m_axi_bvalid
+);
+
+  `include "hw_orc_defs.vh"
+
+  localparam BUFFERS = 2;
+  localparam BUF_OUTPUT = 0;
+  localparam BUF_BITMAP = 1;
+  localparam COUNT_W = 6;
+  localparam WINDOW_W = HW_ALIGN_ADDR_W + 1;
+  localparam HALF_FREE = 2'd0;
+  localparam HALF_FILL = 2'd1;
+  localparam HALF_QUEUED = 2'd2;
+  localparam SRC_OUTPUT = 2'd0;
+  localparam SRC_BITMAP = 2'd1;
+  localparam SRC_RECORD = 2'd2;
+  localparam WQ_DEPTH = 8;
+  localparam WQ_PTR_W = 3;
+  localparam WFIFO_DEPTH = 3;
+  localparam WFIFO_PTR_W = 2;
+  localparam LAST_BIT = HW_DATA_W + HW_STRB_W;
+  localparam QUEUE_DEPTH = 16;
+  localparam QUEUE_W = 4;
+  localparam LEN_W = 5;
+
+  input logic clk;
+  input logic [HW_SLOTS*HW_ALIGN_ADDR_W-1:0] cfg_out_addr;
+  input logic [HW_SLOTS*HW_COUNT_W-1:0] cfg_out_cap;
+  input logic [HW_SLOTS*HW_ALIGN_ADDR_W-1:0] cfg_bmo_addr;
+  input logic [HW_SLOTS-1:0] cfg_bmo_en;
+  input logic [HW_SLOTS*HW_COUNT_W-1:0] cfg_count;
+  input logic ob_valid;
+  input logic [6:0] ob_bytes;
+  input logic [HW_SLOT_W-1:0] ob_slot;
+  input logic ob_eoj;
+  input logic bb_valid;
+  input logic [6:0] bb_bytes;
+  input logic [HW_SLOT_W-1:0] bb_slot;
+  input logic bb_eoj;
+  input logic rec_valid;
+  input logic [HW_ALIGN_ADDR_W-1:0] rec_addr;
+  input logic [HW_SLOT_W-1:0] rec_slot;
+  input logic [HW_SLOTS-1:0] job_kill;
+  input logic m_axi_awready;
+  input logic m_axi_wready;
+  input logic [3:0] m_axi_bid;
+  input logic [1:0] m_axi_bresp;
+  input logic m_axi_bvalid;
+
+  logic rst_n;
+  logic reset_done_q = 1'b0;
+  logic rec_ready;
+  logic [3:0] m_axi_awid;
+  logic [39:0] m_axi_awaddr;
+  logic [7:0] m_axi_awlen;
+  logic [2:0] m_axi_awsize;
+  logic [1:0] m_axi_awburst;
+  logic [3:0] m_axi_awcache;
+  logic [2:0] m_axi_awprot;
+  logic m_axi_awvalid;
+  logic m_axi_wlast;
+  logic m_axi_wvalid;
+
+  // one reset cycle, then run
+  always_ff @(posedge clk) reset_done_q <= 1'b1;
+  assign rst_n = reset_done_q;
+
+  // The job table keeps a slot's fields stable from job start until the slot is freed. The
+  // fields are taken in the reset cycle and held, so a slot is never given a new window.
+  logic [HW_SLOTS*HW_ALIGN_ADDR_W-1:0] job_out_addr;
+  logic [HW_SLOTS*HW_COUNT_W-1:0] job_out_cap;
+  logic [HW_SLOTS*HW_ALIGN_ADDR_W-1:0] job_bmo_addr;
+  logic [HW_SLOTS-1:0] job_bmo_en;
+  logic [HW_SLOTS*HW_COUNT_W-1:0] job_count;
+  logic [HW_ALIGN_ADDR_W-1:0] out_base[HW_SLOTS];
+  logic [HW_COUNT_W-1:0] out_cap[HW_SLOTS];
+  logic [HW_ALIGN_ADDR_W-1:0] bmo_base[HW_SLOTS];
+  logic [HW_COUNT_W-1:0] count[HW_SLOTS];
+
+  always_ff @(posedge clk) begin
+    if (!reset_done_q) begin
+      job_out_addr <= cfg_out_addr;
+      job_out_cap  <= cfg_out_cap;
+      job_bmo_addr <= cfg_bmo_addr;
+      job_bmo_en   <= cfg_bmo_en;
+      job_count    <= cfg_count;
+    end
+  end
+
+  generate
+    for (genvar s = 0; s < HW_SLOTS; s++) begin : g_cfg
+      assign out_base[s] = job_out_addr[s*HW_ALIGN_ADDR_W+:HW_ALIGN_ADDR_W];
+      assign out_cap[s] = job_out_cap[s*HW_COUNT_W+:HW_COUNT_W];
+      assign bmo_base[s] = job_bmo_addr[s*HW_ALIGN_ADDR_W+:HW_ALIGN_ADDR_W];
+      assign count[s] = job_count[s*HW_COUNT_W+:HW_COUNT_W];
+    end
+  endgenerate
+
+  // beat data and records do not steer the writers, so they are held at zero
+  hw_job_wr u_wr (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .job_out_addr    (job_out_addr),
+      .job_out_cap     (job_out_cap),
+      .job_bmo_addr    (job_bmo_addr),
+      .job_bmo_en      (job_bmo_en),
+      .job_count       (job_count),
+      .ob_valid        (ob_valid),
+      .ob_ready        (),
+      .ob_data         ('0),
+      .ob_bytes        (ob_bytes),
+      .ob_slot         (ob_slot),
+      .ob_eoj          (ob_eoj),
+      .ob_values       ('0),
+      .ob_rows         ('0),
+      .bb_valid        (bb_valid),
+      .bb_ready        (),
+      .bb_data         ('0),
+      .bb_bytes        (bb_bytes),
+      .bb_slot         (bb_slot),
+      .bb_eoj          (bb_eoj),
+      .wr_eoj_valid    (),
+      .wr_eoj_slot     (),
+      .wr_eoj_values   (),
+      .wr_eoj_rows     (),
+      .wr_eoj_out_bytes(),
+      .wr_eoj_bmo_bytes(),
+      .rec_valid       (rec_valid),
+      .rec_ready       (rec_ready),
+      .rec_addr        (rec_addr),
+      .rec_data        ('0),
+      .rec_slot        (rec_slot),
+      .rec_done_valid  (),
+      .rec_done_slot   (),
+      .rec_done_err    (),
+      .job_kill        (job_kill),
+      .wr_busy         (),
+      .wr_err_valid    (),
+      .wr_err_slot     (),
+      .wr_err_code     (),
+      .m_axi_awid      (m_axi_awid),
+      .m_axi_awaddr    (m_axi_awaddr),
+      .m_axi_awlen     (m_axi_awlen),
+      .m_axi_awsize    (m_axi_awsize),
+      .m_axi_awburst   (m_axi_awburst),
+      .m_axi_awcache   (m_axi_awcache),
+      .m_axi_awprot    (m_axi_awprot),
+      .m_axi_awvalid   (m_axi_awvalid),
+      .m_axi_awready   (m_axi_awready),
+      .m_axi_wdata     (),
+      .m_axi_wstrb     (),
+      .m_axi_wlast     (m_axi_wlast),
+      .m_axi_wvalid    (m_axi_wvalid),
+      .m_axi_wready    (m_axi_wready),
+      .m_axi_bid       (m_axi_bid),
+      .m_axi_bresp     (m_axi_bresp),
+      .m_axi_bvalid    (m_axi_bvalid),
+      .m_axi_bready    ()
+  );
+
+  // windows in beats from the base, ceil(bytes / 64)
+  logic [HW_COUNT_W-1:0] bmo_bytes[HW_SLOTS];
+  logic [HW_COUNT_W-1:0] window_bytes[BUFFERS][HW_SLOTS];
+  logic [WINDOW_W-1:0] window_beats[BUFFERS][HW_SLOTS];
+  logic [HW_ALIGN_ADDR_W-1:0] window_base[BUFFERS][HW_SLOTS];
+  logic window_on[BUFFERS][HW_SLOTS];
+
+  always_comb begin
+    for (int s = 0; s < HW_SLOTS; s++) begin
+      bmo_bytes[s] = job_bmo_en[s] ? (count[s] >> 3) + HW_COUNT_W'(count[s][2:0] != '0) : '0;
+      window_bytes[BUF_OUTPUT][s] = out_cap[s];
+      window_bytes[BUF_BITMAP][s] = bmo_bytes[s];
+      window_base[BUF_OUTPUT][s] = out_base[s];
+      window_base[BUF_BITMAP][s] = bmo_base[s];
+      window_on[BUF_OUTPUT][s] = 1'b1;
+      window_on[BUF_BITMAP][s] = job_bmo_en[s];
+      for (int b = 0; b < BUFFERS; b++) begin
+        window_beats[b][s] = WINDOW_W'((HW_COUNT_W + 1)'(window_bytes[b][s]) + 7'd63 >> 6);
+      end
+    end
+  end
+
+  // The descriptor check rejects a window that runs past 2^40, so no window wraps.
+  generate
+    for (genvar s = 0; s < HW_SLOTS; s++) begin : g_window
+      m_out_window :
+      assume property (@(posedge clk)
+          WINDOW_W'(out_base[s]) + window_beats[BUF_OUTPUT][s] <= WINDOW_W'(1) << HW_ALIGN_ADDR_W);
+      m_bmo_window :
+      assume property (@(posedge clk) !job_bmo_en[s] ||
+          (WINDOW_W'(bmo_base[s]) + window_beats[BUF_BITMAP][s] <= WINDOW_W'(1) << HW_ALIGN_ADDR_W));
+    end
+  endgenerate
+
+  // buffer state, one row per writer
+  logic [1:0] half_state[BUFFERS][2];
+  logic [HW_SLOT_W-1:0] half_slot[BUFFERS][2];
+  logic [COUNT_W-1:0] half_count[BUFFERS][2];
+  logic [HW_ALIGN_ADDR_W-1:0] half_addr[BUFFERS][2];
+  logic [BUFFERS-1:0] fill_half;
+  logic [BUFFERS-1:0] job_valid;
+  logic [HW_SLOT_W-1:0] job_slot[BUFFERS];
+  logic [HW_ALIGN_ADDR_W-1:0] job_next[BUFFERS];
+  logic [HW_COUNT_W:0] job_room[BUFFERS];
+  logic [BUFFERS-1:0] take_beat;
+  logic [BUFFERS-1:0] take_end;
+  logic [BUFFERS-1:0] room_short;
+  logic [HW_SLOT_W-1:0] take_slot[BUFFERS];
+  logic [6:0] take_bytes[BUFFERS];
+
+  generate
+    for (genvar h = 0; h < 2; h++) begin : g_half
+      assign half_state[BUF_OUTPUT][h] = u_wr.u_obuf.wb_state_q[h];
+      assign half_slot[BUF_OUTPUT][h] = u_wr.u_obuf.wb_slot_q[h];
+      assign half_count[BUF_OUTPUT][h] = u_wr.u_obuf.wb_count_q[h];
+      assign half_addr[BUF_OUTPUT][h] = u_wr.u_obuf.wb_addr_q[h];
+      assign half_state[BUF_BITMAP][h] = u_wr.u_bbuf.wb_state_q[h];
+      assign half_slot[BUF_BITMAP][h] = u_wr.u_bbuf.wb_slot_q[h];
+      assign half_count[BUF_BITMAP][h] = COUNT_W'(u_wr.u_bbuf.wb_count_q[h]);
+      assign half_addr[BUF_BITMAP][h] = u_wr.u_bbuf.wb_addr_q[h];
+    end
+  endgenerate
+
+  assign fill_half = {u_wr.u_bbuf.wb_fill_q, u_wr.u_obuf.wb_fill_q};
+  assign job_valid = {u_wr.u_bbuf.wb_job_valid_q, u_wr.u_obuf.wb_job_valid_q};
+  assign job_slot[BUF_OUTPUT] = u_wr.u_obuf.wb_job_slot_q;
+  assign job_slot[BUF_BITMAP] = u_wr.u_bbuf.wb_job_slot_q;
+  assign job_next[BUF_OUTPUT] = u_wr.u_obuf.wb_next_addr_q;
+  assign job_next[BUF_BITMAP] = u_wr.u_bbuf.wb_next_addr_q;
+  assign job_room[BUF_OUTPUT] = u_wr.u_obuf.wb_room_q;
+  assign job_room[BUF_BITMAP] = u_wr.u_bbuf.wb_room_q;
+  assign take_beat = {u_wr.u_bbuf.wb_beat, u_wr.u_obuf.wb_beat};
+  assign take_end = {u_wr.u_bbuf.wb_end, u_wr.u_obuf.wb_end};
+  assign room_short = {u_wr.u_bbuf.wb_room_short, u_wr.u_obuf.wb_room_short};
+  assign take_slot[BUF_OUTPUT] = u_wr.u_obuf.in_slot;
+  assign take_slot[BUF_BITMAP] = u_wr.u_bbuf.in_slot;
+  assign take_bytes[BUF_OUTPUT] = u_wr.u_obuf.in_bytes;
+  assign take_bytes[BUF_BITMAP] = u_wr.u_bbuf.in_bytes;
+
+  // a slot whose last beat taken was short, until its end of job or kill
+  logic [BUFFERS-1:0][HW_SLOTS-1:0] short_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int b = 0; b < BUFFERS; b++) begin
+        for (int s = 0; s < HW_SLOTS; s++) short_q[b][s] <= 1'b0;
+      end
+    end else begin
+      for (int b = 0; b < BUFFERS; b++) begin
+        for (int s = 0; s < HW_SLOTS; s++) begin
+          automatic logic mine = (take_slot[b] == HW_SLOT_W'(s));
+          if (job_kill[s] || (take_end[b] && mine)) short_q[b][s] <= 1'b0;
+          else if (take_beat[b] && mine && (take_bytes[b] < 7'd64)) short_q[b][s] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // hw_flt packs 64 bytes into every beat but the last of a job. The rule is applied to the
+  // beats leaving the input slices, which pass hw_flt's tokens in order.
+  generate
+    for (genvar b = 0; b < BUFFERS; b++) begin : g_in
+      m_beat_bytes :
+      assume property (@(posedge clk) disable iff (!rst_n) !take_beat[b] ||
+          ((take_bytes[b] != '0) && (take_bytes[b] <= 7'd64) && !short_q[b][take_slot[b]]));
+    end
+  endgenerate
+
+  // The bitmap of a job is exactly its window, and its output fits the capacity. Task
+  // overflow drops the output rule to show what the writer sends after OUT_OVERFLOW.
+  m_out_fits :
+  assume property (@(posedge clk) disable iff (!rst_n) !take_beat[BUF_OUTPUT] || !room_short[BUF_OUTPUT]);
+  m_bmo_fits :
+  assume property (@(posedge clk) disable iff (!rst_n) !take_beat[BUF_BITMAP] || !room_short[BUF_BITMAP]);
+
+  // the bitmap window register follows the count from the second cycle out of reset
+  logic bmo_window_ok;
+  logic writers_idle;
+
+  always_comb begin
+    bmo_window_ok = 1'b1;
+    for (int s = 0; s < HW_SLOTS; s++) bmo_window_ok &= (u_wr.wr_bmo_window_q[s] == bmo_bytes[s]);
+  end
+
+  assign writers_idle = !u_wr.wr_bb_valid && (job_valid == '0) && (half_state[BUF_OUTPUT][0] == HALF_FREE) &&
+      (half_state[BUF_OUTPUT][1] == HALF_FREE) && (half_state[BUF_BITMAP][0] == HALF_FREE) &&
+      (half_state[BUF_BITMAP][1] == HALF_FREE);
+
+  l_bmo_window :
+  assert property (@(posedge clk) disable iff (!rst_n) bmo_window_ok || writers_idle);
+
+  // Buffer halves and the job register. A half holds 1 to HALF_BEATS beats in one 4 KiB page,
+  // only the fill half is open, and an open half ends at the job's next address. A half that
+  // waits for the writer lies in its job's window. The job register's room is the window
+  // less 64 bytes a beat, until a short beat has been taken.
+  generate
+    for (genvar b = 0; b < BUFFERS; b++) begin : g_buf
+      localparam HALF_BEATS = (b == BUF_OUTPUT) ? 32 : 8;
+      logic [HW_ALIGN_ADDR_W-1:0] job_offset;
+      logic [HW_ALIGN_ADDR_W+HW_BEAT_W:0] job_used;
+
+      assign job_offset = job_next[b] - window_base[b][job_slot[b]];
+      assign job_used = {1'b0, job_offset, {HW_BEAT_W{1'b0}}} + (HW_ALIGN_ADDR_W + HW_BEAT_W + 1)'(job_room[b]);
+
+      l_job :
+      assert property (@(posedge clk) disable iff (!rst_n) !job_valid[b] ||
+          (window_on[b][job_slot[b]] && (WINDOW_W'(job_offset) <= window_beats[b][job_slot[b]]) &&
+           (short_q[b][job_slot[b]] ||
+            (job_used == (HW_ALIGN_ADDR_W + HW_BEAT_W + 1)'(window_bytes[b][job_slot[b]])))));
+
+      for (genvar h = 0; h < 2; h++) begin : g_half
+        logic [HW_SLOT_W-1:0] slot;
+        logic [HW_ALIGN_ADDR_W-1:0] offset;
+        logic [6:0] page_end;
+
+        assign slot = half_slot[b][h];
+        assign offset = half_addr[b][h] - window_base[b][slot];
+        assign page_end = {1'b0, half_addr[b][h][HW_BEAT_W-1:0]} + 7'(half_count[b][h]);
+
+        l_half_shape :
+        assert property (@(posedge clk) disable iff (!rst_n) (half_state[b][h] == HALF_FREE) ||
+            ((half_count[b][h] != '0) && (half_count[b][h] <= HALF_BEATS) &&
+             ((half_state[b][h] == HALF_FILL) ?
+              ((half_count[b][h] < HALF_BEATS) && (page_end < 7'd64) && (fill_half[b] == h)) :
+              (page_end <= 7'd64))));
+
+        l_half_job :
+        assert property (@(posedge clk) disable iff (!rst_n) (half_state[b][h] != HALF_FILL) ||
+            (job_valid[b] && (job_slot[b] == slot) &&
+             (job_next[b] == half_addr[b][h] + HW_ALIGN_ADDR_W'(half_count[b][h]))));
+
+        l_half_window :
+        assert property (@(posedge clk) disable iff (!rst_n)
+            !((half_state[b][h] == HALF_FILL) || (half_state[b][h] == HALF_QUEUED)) ||
+            (window_on[b][slot] &&
+             (WINDOW_W'(offset) + WINDOW_W'(half_count[b][h]) <= window_beats[b][slot])));
+      end
+    end
+  endgenerate
+
+  // address register of the multiplexer
+  logic aw_valid;
+  logic [1:0] aw_src;
+  logic [HW_ALIGN_ADDR_W-1:0] aw_addr;
+  logic [5:0] aw_len;
+  logic [HW_SLOT_W-1:0] aw_slot;
+  logic aw_data;
+  logic aw_buffer;
+  logic [HW_ALIGN_ADDR_W-1:0] aw_offset;
+
+  assign aw_valid = u_wr.u_wmux.wm_aw_valid_q;
+  assign aw_src = u_wr.u_wmux.wm_aw_src_q;
+  assign aw_addr = u_wr.u_wmux.wm_aw_addr_q;
+  assign aw_len = u_wr.u_wmux.wm_aw_len_q;
+  assign aw_slot = u_wr.u_wmux.wm_aw_slot_q;
+  assign aw_data = (aw_src == SRC_OUTPUT) || (aw_src == SRC_BITMAP);
+  assign aw_buffer = (aw_src == SRC_BITMAP);
+  assign aw_offset = aw_addr - window_base[aw_buffer][aw_slot];
+
+  // the record taken with the last record grant
+  logic [HW_ALIGN_ADDR_W-1:0] rec_addr_q;
+
+  always_ff @(posedge clk) begin
+    if (rec_valid && rec_ready) rec_addr_q <= rec_addr;
+  end
+
+  l_aw_source :
+  assert property (@(posedge clk) disable iff (!rst_n) !aw_valid ||
+      (aw_data ? ((aw_len < (aw_buffer ? 6'd8 : 6'd32)) &&
+                  ({1'b0, aw_addr[HW_BEAT_W-1:0]} + 7'(aw_len) < 7'd64)) :
+       ((aw_src == SRC_RECORD) && (aw_len == '0))));
+  l_aw_window :
+  assert property (@(posedge clk) disable iff (!rst_n) !(aw_valid && aw_data) ||
+      (window_on[aw_buffer][aw_slot] &&
+       (WINDOW_W'(aw_offset) + WINDOW_W'(aw_len) < window_beats[aw_buffer][aw_slot])));
+  l_aw_record :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(aw_valid && (aw_src == SRC_RECORD)) || (aw_addr == rec_addr_q));
+
+  // Every burst lies in the window of its job: the output window for ID 0, the bitmap-out
+  // window for ID 1, and for ID 2 the record address that came with the record. The job of
+  // a burst is the slot the writer keeps for its B response.
+  logic [HW_ALIGN_ADDR_W-1:0] port_beat;
+  logic [WINDOW_W-1:0] port_first;
+  logic [WINDOW_W-1:0] port_end;
+  logic [WINDOW_W-1:0] port_window_first;
+  logic [WINDOW_W-1:0] port_window_end;
+  logic port_bitmap;
+
+  assign port_beat = m_axi_awaddr[HW_ADDR_W-1:HW_BEAT_W];
+  assign port_bitmap = (m_axi_awid == HW_WID_BITMAP);
+  assign port_first = WINDOW_W'(port_beat);
+  assign port_end = WINDOW_W'(port_beat) + WINDOW_W'(m_axi_awlen) + 1'b1;
+  assign port_window_first = WINDOW_W'(window_base[port_bitmap][aw_slot]);
+  assign port_window_end = port_window_first + window_beats[port_bitmap][aw_slot];
+
+  a_aw_window :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(m_axi_awvalid && ((m_axi_awid == HW_WID_OUTPUT) || port_bitmap)) ||
+      (window_on[port_bitmap][aw_slot] && (port_first >= port_window_first) && (port_end <= port_window_end)));
+  a_aw_record :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(m_axi_awvalid && (m_axi_awid == HW_WID_RECORD)) || (port_beat == rec_addr_q));
+
+  // legal bursts that stay in one 4 KiB page
+  a_aw_shape :
+  assert property (@(posedge clk) disable iff (!rst_n) !m_axi_awvalid ||
+      ((m_axi_awsize == 3'd6) && (m_axi_awburst == 2'b01) && (m_axi_awcache == 4'b0011) &&
+       (m_axi_awprot == 3'b000) && (m_axi_awaddr[HW_BEAT_W-1:0] == '0) && (m_axi_awid <= HW_WID_RECORD) &&
+       (m_axi_awlen < 8'd32) && ((m_axi_awid != HW_WID_BITMAP) || (m_axi_awlen < 8'd8)) &&
+       ((m_axi_awid != HW_WID_RECORD) || (m_axi_awlen == '0))));
+  a_aw_page :
+  assert property (@(posedge clk) disable iff (!rst_n) !m_axi_awvalid ||
+      ({1'b0, m_axi_awaddr[11:HW_BEAT_W]} + m_axi_awlen[6:0] < 7'd64));
+
+  // handshakes hold
+  logic aw_held_q;
+  logic w_held_q;
+  logic [51:0] aw_payload_q;
+  logic w_last_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      aw_held_q <= 1'b0;
+      w_held_q  <= 1'b0;
+    end else begin
+      aw_held_q <= m_axi_awvalid && !m_axi_awready;
+      w_held_q  <= m_axi_wvalid && !m_axi_wready;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    aw_payload_q <= {m_axi_awid, m_axi_awaddr, m_axi_awlen};
+    w_last_q <= m_axi_wlast;
+  end
+
+  a_aw_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) !aw_held_q ||
+      (m_axi_awvalid && ({m_axi_awid, m_axi_awaddr, m_axi_awlen} == aw_payload_q)));
+  a_w_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) !w_held_q || (m_axi_wvalid && (m_axi_wlast == w_last_q)));
+
+  // a burst of a killed job is not started
+  logic [HW_SLOTS-1:0] kill_q;
+
+  always_ff @(posedge clk) kill_q <= job_kill;
+
+  a_aw_live :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(m_axi_awvalid && !aw_held_q && aw_data) || !kill_q[aw_slot]);
+
+  // Bursts in address order, each entered when its address is first shown. Write data must
+  // belong to a burst whose address has been shown, carries AWLEN + 1 beats with WLAST on
+  // the last, and once started runs without a gap, whatever the kills.
+  logic [QUEUE_DEPTH-1:0][LEN_W-1:0] queue_len_q;
+  logic [QUEUE_W-1:0] queue_head_q;
+  logic [QUEUE_W:0] queue_count_q;
+  logic [LEN_W-1:0] w_beat_q;
+  logic aw_new;
+  logic w_fire;
+  logic [QUEUE_W:0] shown_count;
+  logic [LEN_W-1:0] head_len;
+
+  assign aw_new = m_axi_awvalid && !aw_held_q;
+  assign w_fire = m_axi_wvalid && m_axi_wready;
+  assign shown_count = queue_count_q + (QUEUE_W + 1)'(aw_new);
+
+  function automatic logic [LEN_W-1:0] shown_len(input logic [QUEUE_W:0] index);
+    shown_len = (index == queue_count_q) ? m_axi_awlen[LEN_W-1:0] : queue_len_q[QUEUE_W'(queue_head_q + index)];
+  endfunction
+
+  assign head_len = shown_len('0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      queue_head_q  <= '0;
+      queue_count_q <= '0;
+      w_beat_q      <= '0;
+    end else begin
+      queue_count_q <= shown_count - (QUEUE_W + 1)'(w_fire && m_axi_wlast);
+      if (w_fire && m_axi_wlast) queue_head_q <= queue_head_q + 1'b1;
+      if (w_fire) w_beat_q <= m_axi_wlast ? '0 : w_beat_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (aw_new) queue_len_q[QUEUE_W'(queue_head_q + queue_count_q)] <= m_axi_awlen[LEN_W-1:0];
+  end
+
+  a_w_shown :
+  assert property (@(posedge clk) disable iff (!rst_n) !m_axi_wvalid || (shown_count != '0));
+  a_w_count :
+  assert property (@(posedge clk) disable iff (!rst_n) !m_axi_wvalid || (m_axi_wlast == (w_beat_q == head_len)));
+  a_w_gapless :
+  assert property (@(posedge clk) disable iff (!rst_n) (w_beat_q == '0) || m_axi_wvalid);
+
+  // Lemmas for the write data. The address queue holds the shown bursts that are not yet
+  // read from the buffers, and the beats between the read and the W channel continue the
+  // bursts in order.
+  logic [WQ_PTR_W-1:0] wq_rd;
+  logic [WQ_PTR_W:0] wq_count;
+  logic [WFIFO_PTR_W-1:0] wf_rd;
+  logic [WFIFO_PTR_W:0] wf_count;
+  logic [5:0] read_index;
+  logic rd1_valid;
+  logic rd1_last;
+  logic w_valid;
+  logic w_last;
+  logic [QUEUE_W:0] read_done;
+  logic [8:0] wq_entry[WQ_DEPTH];
+  logic wf_last[WFIFO_DEPTH];
+
+  assign wq_rd = u_wr.u_wmux.u_wq.rd_ptr_q;
+  assign wq_count = u_wr.u_wmux.u_wq.count_q;
+  assign wf_rd = u_wr.u_wmux.u_wfifo.rd_ptr_q;
+  assign wf_count = u_wr.u_wmux.u_wfifo.count_q;
+  assign read_index = u_wr.u_wmux.wm_rd_index_q;
+  assign rd1_valid = u_wr.u_wmux.wm_rd1_valid_q;
+  assign rd1_last = u_wr.u_wmux.wm_rd1_last_q;
+  assign w_valid = u_wr.u_wmux.wm_w_valid_q;
+  assign w_last = u_wr.u_wmux.wm_w_data_q[LAST_BIT];
+  assign read_done = shown_count - (QUEUE_W + 1)'(wq_count);
+
+  generate
+    for (genvar i = 0; i < WQ_DEPTH; i++) begin : g_wq
+      assign wq_entry[i] = u_wr.u_wmux.u_wq.fifo_mem[i];
+    end
+    for (genvar i = 0; i < WFIFO_DEPTH; i++) begin : g_wf
+      assign wf_last[i] = u_wr.u_wmux.u_wfifo.fifo_mem[i][LAST_BIT];
+    end
+  endgenerate
+
+  l_fifo_pointers :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (wq_count <= WQ_DEPTH) && (u_wr.u_wmux.u_wq.wr_ptr_q == WQ_PTR_W'(wq_rd + wq_count)) &&
+      (wf_count <= WFIFO_DEPTH) && (wf_rd < WFIFO_DEPTH) &&
+      (u_wr.u_wmux.u_wfifo.wr_ptr_q == ((wf_rd + wf_count) % WFIFO_DEPTH)) &&
+      (wf_count + rd1_valid + w_valid <= 4) && (queue_count_q <= 14));
+  a_wf_room :
+  assert property (@(posedge clk) disable iff (!rst_n) !rd1_valid || u_wr.u_wmux.wm_wf_in_ready);
+  a_wq_room :
+  assert property (@(posedge clk) disable iff (!rst_n) !u_wr.u_wmux.wm_aw_load || u_wr.u_wmux.wm_wq_ready);
+
+  // beats in flight, oldest first: the data register, the data FIFO and the read stage
+  localparam FLIGHT = WFIFO_DEPTH + 2;
+
+  logic [FLIGHT-1:0] flight_valid;
+  logic [FLIGHT-1:0] flight_last;
+  logic data_ok;
+
+  always_comb begin
+    flight_valid[0] = w_valid;
+    flight_last[0] = w_last;
+    for (int i = 0; i < WFIFO_DEPTH; i++) begin
+      flight_valid[i+1] = (i < wf_count);
+      flight_last[i+1] = wf_last[(wf_rd + i) % WFIFO_DEPTH];
+    end
+    flight_valid[FLIGHT-1] = rd1_valid;
+    flight_last[FLIGHT-1] = rd1_last;
+  end
+
+  always_comb begin
+    automatic logic [QUEUE_W:0] burst = '0;
+    automatic logic [LEN_W:0] beat = (LEN_W + 1)'(w_beat_q);
+    data_ok = (read_done <= shown_count);
+
+    // queued bursts follow the bursts read out
+    for (int i = 0; i < WQ_DEPTH; i++) begin
+      if (i < wq_count) begin
+        data_ok &= (wq_entry[WQ_PTR_W'(wq_rd + i)][5:0] ==
+            6'(shown_len(read_done + (QUEUE_W + 1)'(i))) + 1'b1);
+      end
+    end
+
+    for (int i = 0; i < FLIGHT; i++) begin
+      if (flight_valid[i]) begin
+        automatic logic [LEN_W:0] len = (LEN_W + 1)'(shown_len(burst));
+        data_ok &= (burst < shown_count) && (beat <= len) && (flight_last[i] == (beat == len));
+        if (flight_last[i]) begin
+          burst += 1'b1;
+          beat = '0;
+        end else beat += 1'b1;
+      end
+    end
+    data_ok &= (burst == read_done) && (beat == (LEN_W + 1)'(read_index)) &&
+        ((wq_count == '0) ? (read_index == '0) : (beat <= (LEN_W + 1)'(shown_len(burst))));
+  end
+
+  l_data :
+  assert property (@(posedge clk) disable iff (!rst_n) data_ok);
+
+  // A read is skipped only on a full credit, so the beat after a non-last one is never more
+  // than one stage behind it.
+  logic wf_young_last;
+
+  assign wf_young_last = wf_last[(wf_rd + wf_count + 2'd2) % WFIFO_DEPTH];
+
+  l_gap :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (!w_valid || w_last || (wf_count != '0)) &&
+      ((wf_count == '0) || wf_young_last || rd1_valid || (wf_count + w_valid >= 3)));
+
+  // reachability
+  c_long_burst :
+  cover property (@(posedge clk) disable iff (!rst_n) m_axi_awvalid && (m_axi_awid == HW_WID_OUTPUT) &&
+      (m_axi_awlen >= 8'd8));
+  c_page_cut :
+  cover property (@(posedge clk) disable iff (!rst_n) m_axi_awvalid && (m_axi_awid == HW_WID_OUTPUT) &&
+      (m_axi_awlen != '0) && (port_end[HW_BEAT_W-1:0] == '0) && (m_axi_awlen < 8'd31));
+  c_bitmap_burst :
+  cover property (@(posedge clk) disable iff (!rst_n) m_axi_awvalid && port_bitmap && (m_axi_awlen == 8'd7));
+  c_record :
+  cover property (@(posedge clk) disable iff (!rst_n) m_axi_awvalid && (m_axi_awid == HW_WID_RECORD));
+  c_window_end :
+  cover property (@(posedge clk) disable iff (!rst_n) m_axi_awvalid && (m_axi_awid == HW_WID_OUTPUT) &&
+      (port_end == port_window_end) && (out_cap[aw_slot][HW_BEAT_W-1:0] != '0));
+  c_killed_burst :
+  cover property (@(posedge clk) disable iff (!rst_n) w_fire && (w_beat_q != '0) && (job_kill != '0));
+  c_data_first :
+  cover property (@(posedge clk) disable iff (!rst_n) m_axi_wvalid && aw_held_q && (queue_count_q == 5'd1));
+
+endmodule
