@@ -220,7 +220,8 @@ Make targets
    * - ``make formal``
      - SymbiYosys proofs at small sizes: staging page ownership, the job table
        (``hw_job_config`` and ``hw_job_slots`` together) and ring, the read streamer's
-       landing buffer, the inflate history writes
+       landing buffer, the write bursts of the output, bitmap and record writers, the
+       inflate history writes
    * - ``make mutants``
      - the planted-fault table ``dv/mutants/mutants.tsv`` against its catching tests or
        equivalence proofs
@@ -742,16 +743,37 @@ than PASS, a time-out included, and prints the mode and depth of each task.
        the next cycle and never selected; a job reads as idle only when none of its slots
        or beats remain
      - k-induction
+   * - ``hw_job_wr.sby``, tasks ``output`` and ``bitmap``
+     - a buffer half holds 1 to 32 (bitmap 8) beats in one 4 KiB page, and a half that is
+       open or waiting for the address channel lies in the window of its job
+     - k-induction
+   * - ``hw_job_wr.sby``, task ``window``
+     - every output and bitmap-out burst lies in its job's window and every record burst at
+       its record address; AWSIZE is 6, AWBURST INCR, AWCACHE and AWPROT as specified, AWLEN
+       at most 31 (bitmap 7, record 0), and no burst crosses a 4 KiB boundary; the address
+       is held until taken; no burst of a job killed in the cycle before is started
+     - k-induction
+   * - ``hw_job_wr.sby``, task ``data``
+     - write data follows the address order, never comes before its burst's address is
+       shown and has AWLEN + 1 beats with WLAST on the last; a burst once started is sent
+       without a gap whatever the kills, so no burst is left half written; the write data
+       FIFO and the address queue never overflow
+     - k-induction
+   * - ``hw_job_wr.sby``, task ``overflow``
+     - the output window of task ``window`` without the assumption that the output fits
+       the capacity
+     - bounded, depth 12, fails (known issue)
    * - ``hw_inf_copy.sby``
      - a history write carries the line completed in the cycle before, within the current
        chunk
      - k-induction
 
-Every proof is unbounded. The staging proof checks ``hw_stg_formal_check``, which carries
+Every proof is unbounded except task ``overflow`` of the writer proof, which is a bounded
+check and fails on a known issue. The staging proof checks ``hw_stg_formal_check``, which carries
 the page and progress assertions of ``hw_stg_sva`` under the same names, so the top-level
 regression checks them in simulation too. The properties of
-the job table, read streamer and history copy proofs are written in their harnesses, and
-none of their assertion names appears in a bound checker.
+the job table, read streamer, writer and history copy proofs are written in their
+harnesses, and none of their assertion names appears in a bound checker.
 
 The job table is proved with the fetch unit and the record writer as free inputs. The
 harness assumes that the fetch unit allocates slots in sequence and that the record writer
@@ -766,6 +788,42 @@ out the beat data, because the landing RAM's read data is free. A killed job's s
 proved to be marked dead, never selected and freed only once their beats are in, but not
 to be freed within a bound, because a live slot ahead of them in a client's list waits for
 that client.
+
+The writers (``hw_job_wr`` with both buffers and the write multiplexer) are proved at
+their ports with free handshakes, kills, B responses and records. The slot fields are
+taken in the reset cycle and held, so every slot keeps one window for the whole proof and
+the start of a new job in a slot with another window is covered by simulation only. The
+descriptor check keeps each window below 2^40. The harness assumes hw_flt's packing on the
+beats that leave the input slices: a beat carries 1 to 64 bytes, and after a beat of less
+than 64 bytes the next token of that job is its end of job. It also assumes that a job's
+bitmap and, outside task ``overflow``, its output fit their windows. A burst's job is the
+slot that the multiplexer keeps for its B response. The buffer RAMs' read data is free,
+so the proof says nothing about the write data and strobes, which the top-level monitors
+check byte by byte. Tasks ``window`` and ``data`` assume the lemmas that ``output`` and
+``bitmap`` prove, and ``data`` assumes the burst shape lemma of ``window``.
+
+Task ``overflow`` fails. After ``OUT_OVERFLOW`` the output writer keeps placing the job's
+beats at the following addresses with their strobes clipped to zero, and issues them in
+bursts that pass the end of the output window. In the case below the overflow error
+leaves ``wr_err_valid`` (read from the RTL against the trace) in the cycle in which the
+burst's address is shown, so the kill comes too late to drop it. The case was found by a
+bounded run of the harness with these inputs pinned:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Inputs
+     - Expected
+     - Seen
+   * - slot 0 with output address 0x1000 and capacity 64, no kill; hw_flt sends two
+       64-byte beats and the end of job
+     - ``OUT_OVERFLOW`` and a single beat at 0x1000
+     - ``OUT_OVERFLOW`` and one burst with AWADDR 0x1000 and AWLEN 1, whose second beat
+       at 0x1040 lies outside the window
+
+No byte outside the window is written, because the strobes of such beats are zero, so the
+top-level monitors do not see it. Read from the RTL and not run: when a window ends at
+2^40 the next beat address wraps to 0.
 
 The staging proof lets a producer have one chunk open in the writer at a time, so a new
 chunk is pushed only when the last one is closed or closing. In the block an engine can be
