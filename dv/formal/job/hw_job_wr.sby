@@ -38,11 +38,11 @@ opt_clean -purge
 # address register and the AW port with the buffer lemmas assumed, and data proves the W
 # channel with the burst shape lemmas assumed. Each lemma assumed by a task is proved in
 # every reachable state by another task that does not assume it.
-select -set buffers */*l_bmo_window */*l_job */*l_half_*
+select -set buffers */*l_bmo_window */*l_job */*l_half_* */*l_slot_*
 select -set shape */*l_half_shape */*l_aw_source
 select -set data */*l_fifo_pointers */*l_data */*l_gap */*a_w_* */*a_wf_room */*a_wq_room
 output: chformal -assert -remove */* */g_buf?0?.* %d
-bitmap: chformal -assert -remove */* */g_buf?1?.* */l_bmo_window %u %d
+bitmap: chformal -assert -remove */* */g_buf?1?.* %d
 window: chformal -assert2assume @buffers
 window: chformal -assert -remove @data
 data: chformal -assert2assume @shape

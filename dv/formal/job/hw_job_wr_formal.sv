@@ -5,6 +5,7 @@ module hw_job_wr_formal (
     cfg_bmo_addr,
     cfg_bmo_en,
     cfg_count,
+    job_start,
     ob_valid,
     ob_bytes,
     ob_slot,
@@ -52,6 +53,7 @@ module hw_job_wr_formal (
   input logic [HW_SLOTS*HW_ALIGN_ADDR_W-1:0] cfg_bmo_addr;
   input logic [HW_SLOTS-1:0] cfg_bmo_en;
   input logic [HW_SLOTS*HW_COUNT_W-1:0] cfg_count;
+  input logic [HW_SLOTS-1:0] job_start;
   input logic ob_valid;
   input logic [6:0] ob_bytes;
   input logic [HW_SLOT_W-1:0] ob_slot;
@@ -83,13 +85,18 @@ module hw_job_wr_formal (
   logic m_axi_awvalid;
   logic m_axi_wlast;
   logic m_axi_wvalid;
+  logic ob_ready;
+  logic bb_ready;
+  logic wr_eoj_valid;
+  logic [HW_SLOT_W-1:0] wr_eoj_slot;
+  logic [HW_SLOTS-1:0] wr_busy;
 
   // one reset cycle, then run
   always_ff @(posedge clk) reset_done_q <= 1'b1;
   assign rst_n = reset_done_q;
 
-  // The job table keeps a slot's fields stable from job start until the slot is freed. The
-  // fields are taken in the reset cycle and held, so a slot is never given a new window.
+  // A slot's fields are taken in the reset cycle and again at each job start of the slot,
+  // and held in between as the job table does.
   logic [HW_SLOTS*HW_ALIGN_ADDR_W-1:0] job_out_addr;
   logic [HW_SLOTS*HW_COUNT_W-1:0] job_out_cap;
   logic [HW_SLOTS*HW_ALIGN_ADDR_W-1:0] job_bmo_addr;
@@ -100,13 +107,19 @@ module hw_job_wr_formal (
   logic [HW_ALIGN_ADDR_W-1:0] bmo_base[HW_SLOTS];
   logic [HW_COUNT_W-1:0] count[HW_SLOTS];
 
+  logic [HW_SLOTS-1:0] start;
+
+  assign start = job_start & {HW_SLOTS{rst_n}};
+
   always_ff @(posedge clk) begin
-    if (!reset_done_q) begin
-      job_out_addr <= cfg_out_addr;
-      job_out_cap  <= cfg_out_cap;
-      job_bmo_addr <= cfg_bmo_addr;
-      job_bmo_en   <= cfg_bmo_en;
-      job_count    <= cfg_count;
+    for (int s = 0; s < HW_SLOTS; s++) begin
+      if (!reset_done_q || start[s]) begin
+        job_out_addr[s*HW_ALIGN_ADDR_W+:HW_ALIGN_ADDR_W] <= cfg_out_addr[s*HW_ALIGN_ADDR_W+:HW_ALIGN_ADDR_W];
+        job_out_cap[s*HW_COUNT_W+:HW_COUNT_W] <= cfg_out_cap[s*HW_COUNT_W+:HW_COUNT_W];
+        job_bmo_addr[s*HW_ALIGN_ADDR_W+:HW_ALIGN_ADDR_W] <= cfg_bmo_addr[s*HW_ALIGN_ADDR_W+:HW_ALIGN_ADDR_W];
+        job_bmo_en[s] <= cfg_bmo_en[s];
+        job_count[s*HW_COUNT_W+:HW_COUNT_W] <= cfg_count[s*HW_COUNT_W+:HW_COUNT_W];
+      end
     end
   end
 
@@ -129,7 +142,7 @@ module hw_job_wr_formal (
       .job_bmo_en      (job_bmo_en),
       .job_count       (job_count),
       .ob_valid        (ob_valid),
-      .ob_ready        (),
+      .ob_ready        (ob_ready),
       .ob_data         ('0),
       .ob_bytes        (ob_bytes),
       .ob_slot         (ob_slot),
@@ -137,13 +150,13 @@ module hw_job_wr_formal (
       .ob_values       ('0),
       .ob_rows         ('0),
       .bb_valid        (bb_valid),
-      .bb_ready        (),
+      .bb_ready        (bb_ready),
       .bb_data         ('0),
       .bb_bytes        (bb_bytes),
       .bb_slot         (bb_slot),
       .bb_eoj          (bb_eoj),
-      .wr_eoj_valid    (),
-      .wr_eoj_slot     (),
+      .wr_eoj_valid    (wr_eoj_valid),
+      .wr_eoj_slot     (wr_eoj_slot),
       .wr_eoj_values   (),
       .wr_eoj_rows     (),
       .wr_eoj_out_bytes(),
@@ -157,7 +170,7 @@ module hw_job_wr_formal (
       .rec_done_slot   (),
       .rec_done_err    (),
       .job_kill        (job_kill),
-      .wr_busy         (),
+      .wr_busy         (wr_busy),
       .wr_err_valid    (),
       .wr_err_slot     (),
       .wr_err_code     (),
@@ -215,6 +228,51 @@ module hw_job_wr_formal (
     end
   endgenerate
 
+  // Job life per slot. A job has ended once the writers report its end of job or it is
+  // killed, and its end-of-job tokens close its output and bitmap streams.
+  logic [HW_SLOTS-1:0] ended_q;
+  logic [HW_SLOTS-1:0] ob_closed_q;
+  logic [HW_SLOTS-1:0] bb_closed_q;
+  logic [HW_SLOTS-1:0] kill_busy_q;
+  logic [HW_SLOTS-1:0] kill_token_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ended_q <= '0;
+      ob_closed_q <= '0;
+      bb_closed_q <= '0;
+      kill_busy_q <= '0;
+      kill_token_q <= '0;
+    end else begin
+      for (int s = 0; s < HW_SLOTS; s++) begin
+        automatic logic ob_mine = ob_valid && (ob_slot == HW_SLOT_W'(s));
+        automatic logic bb_mine = bb_valid && (bb_slot == HW_SLOT_W'(s));
+        ended_q[s] <= !start[s] && (ended_q[s] || job_kill[s] || (wr_eoj_valid && (wr_eoj_slot == HW_SLOT_W'(s))));
+        ob_closed_q[s] <= !start[s] && (ob_closed_q[s] || (ob_mine && ob_ready && ob_eoj));
+        bb_closed_q[s] <= !start[s] && (bb_closed_q[s] || (bb_mine && bb_ready && bb_eoj));
+        kill_busy_q[s] <= job_kill[s] && wr_busy[s];
+        kill_token_q[s] <= job_kill[s] && (ob_mine || bb_mine);
+      end
+    end
+  end
+
+  // The job table starts a job only in a slot that has ended and is idle, and holds a kill
+  // until the slot has been idle for a cycle. hw_flt sends nothing after a job's end of
+  // job, nothing of an ended job once its kill is released, and keeps a killed job's token
+  // counted in its own busy, so the kill is still high in the cycle after the token.
+  m_start :
+  assume property (@(posedge clk) disable iff (!rst_n) (start & ~(ended_q & ~wr_busy & ~job_kill)) == '0);
+  m_kill_hold :
+  assume property (@(posedge clk) disable iff (!rst_n) (kill_busy_q & ~job_kill) == '0);
+  m_kill_token :
+  assume property (@(posedge clk) disable iff (!rst_n) (kill_token_q & ~job_kill) == '0);
+  m_ob_token :
+  assume property (@(posedge clk) disable iff (!rst_n) !ob_valid ||
+      (!ob_closed_q[ob_slot] && (!ended_q[ob_slot] || job_kill[ob_slot])));
+  m_bb_token :
+  assume property (@(posedge clk) disable iff (!rst_n) !bb_valid ||
+      (!bb_closed_q[bb_slot] && (!ended_q[bb_slot] || job_kill[bb_slot])));
+
   // buffer state, one row per writer
   logic [1:0] half_state[BUFFERS][2];
   logic [HW_SLOT_W-1:0] half_slot[BUFFERS][2];
@@ -260,6 +318,48 @@ module hw_job_wr_formal (
   assign take_bytes[BUF_OUTPUT] = u_wr.u_obuf.in_bytes;
   assign take_bytes[BUF_BITMAP] = u_wr.u_bbuf.in_bytes;
 
+  // input slice entries, slot in the low bits and the end-of-job flag above the counts
+  localparam OB_EOJ_BIT = HW_SLOT_W + 2 * HW_COUNT_W;
+  localparam BB_EOJ_BIT = HW_SLOT_W;
+
+  logic [BUFFERS-1:0] held_out_valid;
+  logic [BUFFERS-1:0] held_out_eoj;
+  logic [HW_SLOT_W-1:0] held_out_slot[BUFFERS];
+  logic [BUFFERS-1:0] held_spare_valid;
+  logic [BUFFERS-1:0] held_spare_eoj;
+  logic [HW_SLOT_W-1:0] held_spare_slot[BUFFERS];
+  logic [BUFFERS-1:0][HW_SLOTS-1:0] held_count_ok;
+  logic [BUFFERS-1:0][HW_SLOTS-1:0] closed;
+  logic [BUFFERS-1:0][HW_SLOTS-1:0] done;
+  logic [BUFFERS-1:0] reported;
+  logic [HW_SLOT_W-1:0] reported_slot[BUFFERS];
+
+  assign held_out_valid = {u_wr.u_bb_slice.u_skid.out_valid_q, u_wr.u_ob_slice.u_skid.out_valid_q};
+  assign held_out_eoj = {u_wr.u_bb_slice.u_skid.out_data_q[BB_EOJ_BIT], u_wr.u_ob_slice.u_skid.out_data_q[OB_EOJ_BIT]};
+  assign held_out_slot[BUF_OUTPUT] = u_wr.u_ob_slice.u_skid.out_data_q[HW_SLOT_W-1:0];
+  assign held_out_slot[BUF_BITMAP] = u_wr.u_bb_slice.u_skid.out_data_q[HW_SLOT_W-1:0];
+  assign held_spare_valid = ~{u_wr.u_bb_slice.u_skid.spare_empty_q, u_wr.u_ob_slice.u_skid.spare_empty_q};
+  assign held_spare_eoj = {u_wr.u_bb_slice.u_skid.spare_data_q[BB_EOJ_BIT],
+                           u_wr.u_ob_slice.u_skid.spare_data_q[OB_EOJ_BIT]};
+  assign held_spare_slot[BUF_OUTPUT] = u_wr.u_ob_slice.u_skid.spare_data_q[HW_SLOT_W-1:0];
+  assign held_spare_slot[BUF_BITMAP] = u_wr.u_bb_slice.u_skid.spare_data_q[HW_SLOT_W-1:0];
+  assign closed = {bb_closed_q, ob_closed_q};
+  assign done = {u_wr.wr_bb_done_q, u_wr.wr_ob_done_q};
+  assign reported = {u_wr.u_bbuf.wb_eoj_valid_q, u_wr.u_obuf.wb_eoj_valid_q};
+  assign reported_slot[BUF_OUTPUT] = u_wr.u_obuf.wb_eoj_slot_q;
+  assign reported_slot[BUF_BITMAP] = u_wr.u_bbuf.wb_eoj_slot_q;
+
+  generate
+    for (genvar s = 0; s < HW_SLOTS; s++) begin : g_held
+      assign held_count_ok[BUF_OUTPUT][s] = (u_wr.u_ob_slice.g_count[s].count_q ==
+          2'(held_out_valid[BUF_OUTPUT] && (held_out_slot[BUF_OUTPUT] == s)) +
+          2'(held_spare_valid[BUF_OUTPUT] && (held_spare_slot[BUF_OUTPUT] == s)));
+      assign held_count_ok[BUF_BITMAP][s] = (u_wr.u_bb_slice.g_count[s].count_q ==
+          2'(held_out_valid[BUF_BITMAP] && (held_out_slot[BUF_BITMAP] == s)) +
+          2'(held_spare_valid[BUF_BITMAP] && (held_spare_slot[BUF_BITMAP] == s)));
+    end
+  endgenerate
+
   // a slot whose last beat taken was short, until its end of job or kill
   logic [BUFFERS-1:0][HW_SLOTS-1:0] short_q;
 
@@ -272,7 +372,7 @@ module hw_job_wr_formal (
       for (int b = 0; b < BUFFERS; b++) begin
         for (int s = 0; s < HW_SLOTS; s++) begin
           automatic logic mine = (take_slot[b] == HW_SLOT_W'(s));
-          if (job_kill[s] || (take_end[b] && mine)) short_q[b][s] <= 1'b0;
+          if (start[s] || job_kill[s] || (take_end[b] && mine)) short_q[b][s] <= 1'b0;
           else if (take_beat[b] && mine && (take_bytes[b] < 7'd64)) short_q[b][s] <= 1'b1;
         end
       end
@@ -296,22 +396,6 @@ module hw_job_wr_formal (
   m_bmo_fits :
   assume property (@(posedge clk) disable iff (!rst_n) !take_beat[BUF_BITMAP] || !room_short[BUF_BITMAP]);
 
-  // the bitmap window register follows the count from the second cycle out of reset
-  logic bmo_window_ok;
-  logic writers_idle;
-
-  always_comb begin
-    bmo_window_ok = 1'b1;
-    for (int s = 0; s < HW_SLOTS; s++) bmo_window_ok &= (u_wr.wr_bmo_window_q[s] == bmo_bytes[s]);
-  end
-
-  assign writers_idle = !u_wr.wr_bb_valid && (job_valid == '0) && (half_state[BUF_OUTPUT][0] == HALF_FREE) &&
-      (half_state[BUF_OUTPUT][1] == HALF_FREE) && (half_state[BUF_BITMAP][0] == HALF_FREE) &&
-      (half_state[BUF_BITMAP][1] == HALF_FREE);
-
-  l_bmo_window :
-  assert property (@(posedge clk) disable iff (!rst_n) bmo_window_ok || writers_idle);
-
   // Buffer halves and the job register. A half holds 1 to HALF_BEATS beats in one 4 KiB page,
   // only the fill half is open, and an open half ends at the job's next address. A half that
   // waits for the writer lies in its job's window. The job register's room is the window
@@ -330,6 +414,57 @@ module hw_job_wr_formal (
           (window_on[b][job_slot[b]] && (WINDOW_W'(job_offset) <= window_beats[b][job_slot[b]]) &&
            (short_q[b][job_slot[b]] ||
             (job_used == (HW_ALIGN_ADDR_W + HW_BEAT_W + 1)'(window_bytes[b][job_slot[b]])))));
+
+      // Job life of each slot. The slice counts match its entries, a stream closed by its end
+      // of job holds nothing after it, and an ended slot has nothing left in the slice or the
+      // job register, so a new job never meets the state of the last one.
+      for (genvar s = 0; s < HW_SLOTS; s++) begin : g_slot
+        logic out_mine;
+        logic spare_mine;
+        logic held;
+        logic held_eoj;
+        logic register_mine;
+        logic quiet;
+        logic finished;
+        logic open_half;
+
+        assign out_mine = held_out_valid[b] && (held_out_slot[b] == s);
+        assign spare_mine = held_spare_valid[b] && (held_spare_slot[b] == s);
+        assign held = out_mine || spare_mine;
+        assign held_eoj = (out_mine && held_out_eoj[b]) || (spare_mine && held_spare_eoj[b]);
+        assign register_mine = job_valid[b] && (job_slot[b] == s);
+        assign quiet = !held && !register_mine;
+        assign finished = closed[b][s] && quiet;
+        assign open_half = ((half_state[b][0] == HALF_FILL) || (half_state[b][0] == HALF_QUEUED)) &&
+            (half_slot[b][0] == s) ||
+            ((half_state[b][1] == HALF_FILL) || (half_state[b][1] == HALF_QUEUED)) && (half_slot[b][1] == s);
+
+        l_slot_held :
+        assert property (@(posedge clk) disable iff (!rst_n) held_count_ok[b][s] &&
+            (held_out_valid[b] || !held_spare_valid[b]) && (!held_eoj || closed[b][s]) &&
+            !(out_mine && held_out_eoj[b] && spare_mine) &&
+            (!closed[b][s] || ((!spare_mine || held_spare_eoj[b]) &&
+                               (!(out_mine && !held_out_eoj[b]) || (spare_mine && held_spare_eoj[b])))));
+        l_slot_job :
+        assert property (@(posedge clk) disable iff (!rst_n) !register_mine ||
+            (!ended_q[s] && (!closed[b][s] || held_eoj)));
+        l_slot_done :
+        assert property (@(posedge clk) disable iff (!rst_n)
+            !(done[b][s] || (reported[b] && (reported_slot[b] == s))) || finished);
+        l_slot_report :
+        assert property (@(posedge clk) disable iff (!rst_n)
+            !(u_wr.wr_eoj_valid_q && (u_wr.wr_eoj_slot_q == s)) || finished || !window_on[b][s]);
+        l_slot_ended :
+        assert property (@(posedge clk) disable iff (!rst_n)
+            !(ended_q[s] && !job_kill[s]) || quiet || !window_on[b][s]);
+
+        // the bitmap window register follows the count one cycle after a job start
+        if (b == BUF_BITMAP) begin : g_bmo
+          l_bmo_window :
+          assert property (@(posedge clk) disable iff (!rst_n)
+              (u_wr.wr_bmo_window_q[s] == bmo_bytes[s]) || (quiet && !open_half));
+        end
+      end
 
       for (genvar h = 0; h < 2; h++) begin : g_half
         logic [HW_SLOT_W-1:0] slot;
@@ -399,6 +534,52 @@ module hw_job_wr_formal (
   l_aw_record :
   assert property (@(posedge clk) disable iff (!rst_n)
       !(aw_valid && (aw_src == SRC_RECORD)) || (aw_addr == rec_addr_q));
+
+  // Bursts between address load and B response. The response queues hold the slots of the
+  // bursts whose address was taken, so a slot is busy from its burst's load to its response
+  // and no job start can change the window of a burst in the address register.
+  localparam BQ_DEPTH = 8;
+  localparam BQ_PTR_W = 3;
+  localparam SOURCES = 3;
+
+  logic [BQ_PTR_W:0] bq_count[SOURCES];
+  logic [BQ_PTR_W-1:0] bq_rd[SOURCES];
+  logic [BQ_PTR_W-1:0] bq_wr[SOURCES];
+  logic [HW_SLOT_W-1:0] bq_entry[SOURCES][BQ_DEPTH];
+  logic bursts_ok;
+
+  generate
+    for (genvar g = 0; g < SOURCES; g++) begin : g_bq
+      assign bq_count[g] = u_wr.u_wmux.g_bq[g].u_bq.count_q;
+      assign bq_rd[g] = u_wr.u_wmux.g_bq[g].u_bq.rd_ptr_q;
+      assign bq_wr[g] = u_wr.u_wmux.g_bq[g].u_bq.wr_ptr_q;
+      for (genvar i = 0; i < BQ_DEPTH; i++) begin : g_entry
+        assign bq_entry[g][i] = u_wr.u_wmux.g_bq[g].u_bq.fifo_mem[i];
+      end
+    end
+  endgenerate
+
+  always_comb begin
+    automatic logic [4:0] total = 5'(aw_valid);
+    bursts_ok = 1'b1;
+    for (int g = 0; g < SOURCES; g++) begin
+      bursts_ok &= (bq_count[g] <= BQ_DEPTH) && (bq_wr[g] == BQ_PTR_W'(bq_rd[g] + bq_count[g]));
+      total += 5'(bq_count[g]);
+    end
+    bursts_ok &= (5'(u_wr.u_wmux.wm_outstanding_q) == total) && (total <= 5'd8);
+    for (int j = 0; j < HW_SLOTS; j++) begin
+      automatic logic [4:0] held = 5'(aw_valid && aw_data && (aw_slot == HW_SLOT_W'(j)));
+      for (int g = 0; g < SOURCES - 1; g++) begin
+        for (int i = 0; i < BQ_DEPTH; i++) begin
+          if ((i < bq_count[g]) && (bq_entry[g][BQ_PTR_W'(bq_rd[g] + i)] == HW_SLOT_W'(j))) held += 1'b1;
+        end
+      end
+      bursts_ok &= (5'(u_wr.u_wmux.wm_slot_count_q[j]) == held);
+    end
+  end
+
+  l_bursts :
+  assert property (@(posedge clk) disable iff (!rst_n) bursts_ok);
 
   // Every burst lies in the window of its job: the output window for ID 0, the bitmap-out
   // window for ID 1, and for ID 2 the record address that came with the record. The job of
@@ -639,6 +820,16 @@ module hw_job_wr_formal (
       (port_end == port_window_end) && (out_cap[aw_slot][HW_BEAT_W-1:0] != '0));
   c_killed_burst :
   cover property (@(posedge clk) disable iff (!rst_n) w_fire && (w_beat_q != '0) && (job_kill != '0));
+  logic [HW_SLOTS-1:0] restarted_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) restarted_q <= '0;
+    else restarted_q <= restarted_q | start;
+  end
+
+  c_second_job :
+  cover property (@(posedge clk) disable iff (!rst_n) m_axi_awvalid && (m_axi_awid == HW_WID_OUTPUT) &&
+      restarted_q[aw_slot]);
   c_data_first :
   cover property (@(posedge clk) disable iff (!rst_n) m_axi_wvalid && aw_held_q && (queue_count_q == 5'd1));
 
