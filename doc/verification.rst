@@ -745,13 +745,16 @@ than PASS, a time-out included, and prints the mode and depth of each task.
      - k-induction
    * - ``hw_job_wr.sby``, tasks ``output`` and ``bitmap``
      - a buffer half holds 1 to 32 (bitmap 8) beats in one 4 KiB page, and a half that is
-       open or waiting for the address channel lies in the window of its job
+       open or waiting for the address channel lies in the window of its job; a job that
+       has ended leaves nothing in the input slice or the job register for the next job of
+       its slot
      - k-induction
    * - ``hw_job_wr.sby``, task ``window``
      - every output and bitmap-out burst lies in its job's window and every record burst at
        its record address; AWSIZE is 6, AWBURST INCR, AWCACHE and AWPROT as specified, AWLEN
        at most 31 (bitmap 7, record 0), and no burst crosses a 4 KiB boundary; the address
-       is held until taken; no burst of a job killed in the cycle before is started
+       is held until taken; no burst of a job killed in the cycle before is started; a
+       slot is busy from each burst's address load to its B response
      - k-induction
    * - ``hw_job_wr.sby``, task ``data``
      - write data follows the address order, never comes before its burst's address is
@@ -790,17 +793,21 @@ to be freed within a bound, because a live slot ahead of them in a client's list
 that client.
 
 The writers (``hw_job_wr`` with both buffers and the write multiplexer) are proved at
-their ports with free handshakes, kills, B responses and records. The slot fields are
-taken in the reset cycle and held, so every slot keeps one window for the whole proof and
-the start of a new job in a slot with another window is covered by simulation only. The
-descriptor check keeps each window below 2^40. The harness assumes hw_flt's packing on the
-beats that leave the input slices: a beat carries 1 to 64 bytes, and after a beat of less
-than 64 bytes the next token of that job is its end of job. It also assumes that a job's
-bitmap and, outside task ``overflow``, its output fit their windows. A burst's job is the
-slot that the multiplexer keeps for its B response. The buffer RAMs' read data is free,
-so the proof says nothing about the write data and strobes, which the top-level monitors
-check byte by byte. Tasks ``window`` and ``data`` assume the lemmas that ``output`` and
-``bitmap`` prove, and ``data`` assumes the burst shape lemma of ``window``.
+their ports with free handshakes, kills, B responses and records. A slot takes new fields
+at a free job start, which the harness allows where the job table would: once the writers
+have reported the job's end (``wr_eoj_valid``) or the job has been killed, and while the
+slot is neither busy nor killed. A kill is held until the slot has been idle for a cycle.
+hw_flt sends no token of a job after its end-of-job token, none of an ended job once its
+kill is released, and none in the last cycle of a kill, because its own busy covers the
+token. The descriptor check keeps each window below 2^40. The harness assumes hw_flt's
+packing on the beats that leave the input slices: a beat carries 1 to 64 bytes, and after
+a beat of less than 64 bytes the next token of that job is its end of job. It also assumes
+that a job's bitmap and, outside task ``overflow``, its output fit their windows. A
+burst's job is the slot that the multiplexer keeps for its B response. The buffer RAMs'
+read data is free, so the proof says nothing about the write data and strobes, which the
+top-level monitors check byte by byte. Tasks ``window`` and ``data`` assume the lemmas
+that ``output`` and ``bitmap`` prove, and ``data`` assumes the burst shape lemma of
+``window``.
 
 Task ``overflow`` fails. After ``OUT_OVERFLOW`` the output writer keeps placing the job's
 beats at the following addresses with their strobes clipped to zero, and issues them in
