@@ -772,11 +772,11 @@ than PASS, a time-out included, and prints the mode and depth of each task.
      - k-induction
 
 Every proof is unbounded except task ``overflow`` of the writer proof, which is a bounded
-check and fails on a known issue. The staging proof checks ``hw_stg_formal_check``, which carries
-the page and progress assertions of ``hw_stg_sva`` under the same names, so the top-level
-regression checks them in simulation too. The properties of
-the job table, read streamer, writer and history copy proofs are written in their
-harnesses, and none of their assertion names appears in a bound checker.
+check and fails on a known issue. The staging proof checks ``hw_stg_formal_check``, which
+carries the page and progress assertions of ``hw_stg_sva`` under the same names, so the
+top-level regression checks them in simulation too. The properties of the job table, read
+streamer, writer and history copy proofs are written in their harnesses, and none of their
+assertion names appears in a bound checker.
 
 The job table is proved with the fetch unit and the record writer as free inputs. The
 harness assumes that the fetch unit allocates slots in sequence and that the record writer
@@ -814,7 +814,8 @@ beats at the following addresses with their strobes clipped to zero, and issues 
 bursts that pass the end of the output window. In the case below the overflow error
 leaves ``wr_err_valid`` (read from the RTL against the trace) in the cycle in which the
 burst's address is shown, so the kill comes too late to drop it. The case was found by a
-bounded run of the harness with these inputs pinned:
+bounded run of the harness with these inputs pinned. Task ``overflow`` itself reports the
+first case that the solver finds, which is not this one.
 
 .. list-table::
    :header-rows: 1
@@ -825,8 +826,8 @@ bounded run of the harness with these inputs pinned:
    * - slot 0 with output address 0x1000 and capacity 64, no kill; hw_flt sends two
        64-byte beats and the end of job
      - ``OUT_OVERFLOW`` and a single beat at 0x1000
-     - ``OUT_OVERFLOW`` and one burst with AWADDR 0x1000 and AWLEN 1, whose second beat
-       at 0x1040 lies outside the window
+     - one burst with AWADDR 0x1000 and AWLEN 1, whose second beat at 0x1040 lies
+       outside the window
 
 No byte outside the window is written, because the strobes of such beats are zero, so the
 top-level monitors do not see it. Read from the RTL and not run: when a window ends at
