@@ -19,10 +19,12 @@ STEEP = list(range(1, 15)) + [15, 15]
 
 
 class Case:
-    def __init__(self, label, body, meant):
+    # ahead holds clean compressed bodies that go in chunks of their own before the body
+    def __init__(self, label, body, meant, ahead=()):
         self.label = label
         self.body = bytes(body)
         self.meant = meant
+        self.ahead = [bytes(item) for item in ahead]
 
 
 # deflate pieces
@@ -347,8 +349,28 @@ def sequence_cases(rng):
     writer = BitWriter()
     fixed_block(writer, bytes(data), final=1, end=False)
     fixed_match(writer, 3, len(data) + 1)
-    cases.append(Case("distance one past the chunk start behind a stored chunk", padded(writer),
-                      Err.INF_DIST_FAR))
+    far = padded(writer)
+    cases.append(Case("distance one past the chunk start behind a stored chunk", far, Err.INF_DIST_FAR))
+
+    # nine clean chunks ahead keep the eight engines busy, so the faulty chunk goes to an engine that
+    # decoded one of them
+    ahead = []
+    for _ in range(9):
+        writer = BitWriter()
+        dynamic_block(writer, two, [1, 1], literal_run(rng, 20) + [match(3, 1), match(3, 2)], final=1)
+        ahead.append(writer.data())
+    writer = BitWriter()
+    dynamic_block(writer, two, [1], data + [257], final=1, end=False)
+    writer.code(1, 1)
+    cases.append(Case("unused code of a one-code distance table behind chunks of two-code tables",
+                      padded(writer), Err.INF_DIST_SYMBOL, ahead))
+    writer = BitWriter()
+    dynamic_block(writer, lengths_of({256: 1}, 257), [0], [], final=1, end=False)
+    writer.code(1, 1)
+    cases.append(Case("unused code of an end-of-block-only table behind chunks of full tables", padded(writer),
+                      Err.INF_LITLEN_SYMBOL, ahead))
+    cases.append(Case("distance one past the chunk start behind nine compressed chunks", far, Err.INF_DIST_FAR,
+                      ahead))
     return cases
 
 
@@ -369,14 +391,15 @@ def direct_header(count):
 def case_job(env, case, lead_kind, tail):
     # the inflated bytes are the lanes of one direct run of 64-bit values, opened by a stored chunk ahead
     # of the chunk and closed by zero bytes behind it, then a stored chunk of runs follows
-    result = chunks.inflate(case.body, CHUNK_LIMIT)
-    size = len(result.data)
+    bodies = case.ahead + [case.body]
+    size = sum(len(chunks.inflate(body, CHUNK_LIMIT).data) for body in bodies)
     assert size <= RUN_BYTES, f"'{case.label}' inflates to {size} bytes"
     values = -(-size // VALUE_BYTES)
     pad = bytes(values * VALUE_BYTES - size)
-    lead = chunks.frame(direct_header(values), [(2, lead_kind)]) if values else b""
-    stream = lead + chunks.header(len(case.body), False) + case.body + chunks.frame_stored(pad + tail.data,
-                                                                                            [len(pad) + len(tail.data)])
+    stream = chunks.frame(direct_header(values), [(2, lead_kind)]) if values else b""
+    for body in bodies:
+        stream += chunks.header(len(body), False) + body
+    stream += chunks.frame_stored(pad + tail.data, [len(pad) + len(tail.data)])
     return env.job(stream, values + len(tail.values), codec=CODEC_ZLIB, chunk_limit=CHUNK_LIMIT, label=case.label)
 
 
@@ -390,6 +413,8 @@ def verdicts(cases):
             problems.append(f"model gives {Err(code).name} for '{case.label}', the test meant {case.meant.name}")
         if zlib_accepts(case.body) != (fault is None):
             problems.append(f"zlib and the model differ on '{case.label}': model {Err(code).name}")
+        if not all(zlib_accepts(body) and not chunks.inflate(body, CHUNK_LIMIT).fault for body in case.ahead):
+            problems.append(f"a chunk ahead of '{case.label}' is not clean")
     return problems
 
 
@@ -409,7 +434,7 @@ async def run_cases(dut, name, builder):
     for number, case in enumerate(cases):
         # the run header ahead of the chunk comes from a stored chunk and a compressed one in turn
         lead_kind = chunks.STORED if number % 2 else chunks.ZLIB
-        if case.meant == Err.INF_DIST_FAR:
+        if case.meant == Err.INF_DIST_FAR and not case.ahead:
             lead_kind = chunks.STORED
         jobs.append((case, case_job(env, case, lead_kind, tail)))
     for _, job in jobs:
