@@ -542,6 +542,15 @@ Test plan
    * - Selection (``test_select_unselected_too_wide``)
      - a value too wide for the output width at a row that the predicate or the bitmap drops, which
        still ends its job with ``DEC_WIDTH``
+   * - Deflate rules (``test_deflate_rules``)
+     - Hand-made chunk bodies on both sides of zlib's raw inflate rules: empty stored blocks, stored
+       blocks with set alignment bits, NLEN faults at bits 0 and 15, code-length repeats that end on
+       the last length or one past it, one-code tables of more than one bit, the order of the
+       end-of-block, literal and distance table checks, bodies cut inside a block, empty final blocks,
+       and dynamic blocks back to back whose tables shrink under a code that the block before used.
+       Before the jobs run, each body must give the model the intended result, and zlib
+       (``decompressobj(-15)``) must accept exactly the bodies that the model accepts. zlib accepts a
+       body when it reaches the final block with no error and no byte left over.
    * - Later releases
      - patched base with fillers, non-increasing patch indices and 35- to 40-bit patch
        entries at 32-bit output; the filter modes with operators at the bounds, chained
@@ -828,6 +837,11 @@ and 286 clean jobs a run, every record, written byte and neighbour matched the m
 
 The inflate unit testbench and the top-level tests both expect the exact stream byte of
 every Deflate fault.
+
+The Deflate reference is the zlib that Python links (1.3.1). It accepts an incomplete literal or
+distance table only when the table holds a single code of one bit. Older zlib releases also
+accepted a single code of any length, so a one-code table of 2 to 15 bits is rejected here
+(``test_deflate_rules.test_deflate_rules_codes``).
 
 A failed job's bitmap is checked bit by bit. A row the job decided may hold its old bit or
 its result, the padding bits past the decided rows may hold their old value or zero, and
