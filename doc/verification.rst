@@ -545,12 +545,14 @@ Test plan
    * - Deflate rules (``test_deflate_rules``)
      - Hand-made chunk bodies on both sides of zlib's raw inflate rules: empty stored blocks, stored
        blocks with set alignment bits, NLEN faults at bits 0 and 15, code-length repeats that end on
-       the last length or one past it, one-code tables of more than one bit, the order of the
-       end-of-block, literal and distance table checks, bodies cut inside a block, empty final blocks,
-       and dynamic blocks back to back whose tables shrink under a code that the block before used.
-       Before the jobs run, each body must give the model the intended result, and zlib
-       (``decompressobj(-15)``) must accept exactly the bodies that the model accepts. zlib accepts a
-       body when it reaches the final block with no error and no byte left over.
+       the last length or one past it, the largest tables with 15-bit length and distance codes,
+       one-code tables of more than one bit, the order of the end-of-block, literal and distance
+       table checks, bodies cut inside a block, empty final blocks, and dynamic blocks back to back
+       whose tables shrink under a code that the block before used, also behind nine clean
+       compressed chunks of the same job. Before the jobs run, each body must give the model the
+       intended result, and zlib (``decompressobj(-15)``) must accept exactly the bodies that the
+       model accepts. zlib accepts a body when it reaches the final block with no error and no byte
+       left over.
    * - Later releases
      - patched base with fillers, non-increasing patch indices and 35- to 40-bit patch
        entries at 32-bit output; the filter modes with operators at the bounds, chained
