@@ -389,8 +389,8 @@ def direct_header(count):
 
 
 def case_job(env, case, lead_kind, tail):
-    # the inflated bytes are the lanes of one direct run of 64-bit values, opened by a stored chunk ahead
-    # of the chunk and closed by zero bytes behind it, then a stored chunk of runs follows
+    # the inflated bytes are the lanes of one direct run of 64-bit values, whose header comes in a chunk of
+    # its own ahead and whose last lane is filled with zero bytes in the stored chunk of runs behind
     bodies = case.ahead + [case.body]
     size = sum(len(chunks.inflate(body, CHUNK_LIMIT).data) for body in bodies)
     assert size <= RUN_BYTES, f"'{case.label}' inflates to {size} bytes"
@@ -404,7 +404,7 @@ def case_job(env, case, lead_kind, tail):
 
 
 def verdicts(cases):
-    # the model must give the meant result and agree with zlib on accept and reject
+    # the model must give the intended result and agree with zlib on accept and reject
     problems = []
     for case in cases:
         fault = chunks.inflate(case.body, CHUNK_LIMIT).fault
