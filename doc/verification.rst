@@ -15,6 +15,13 @@ by encoder and decoder cannot hide. The selection rules (padding bits of the bit
 address bits, the width check of a dropped value and signed bounds) are checked on the model with
 cases worked out by hand (``dv/model/tests/test_select_rules.py``).
 
+Streams from a real ORC writer are run as well. ``test_orc_files`` writes files of SHORT, INT
+and LONG columns with pyarrow 25.0.1 (file version 0.12) into its run folder, with values that
+make the writer pick each RLEv2 run type, uncompressed and with zlib at compression blocks of 64,
+128 and 256 KiB. ``dv/tb/orc_file.py`` reads the file tail as the ORC specification lays it out
+to find the column's DATA stream, which runs as a signed job at the column's width with the
+block size as chunk-size limit and must give both the integers written and the model's output.
+
 The top-level testbench (``dv/tb``) runs cocotb on Verilator with assertions on and random
 initial state. The memory port is a cocotbext-axi based memory model with settable read
 latency, write-response latency, random latency and random backpressure on every channel.
