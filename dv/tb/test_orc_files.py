@@ -182,7 +182,8 @@ async def run_files(dut, name, files):
     await env.finish()
 
 
-def pattern_files(name, wanted):
+async def run_pattern(dut, wanted):
+    name = f"test_orc_{wanted.name.lower()}"
     rng = random.Random(zlib.crc32(name.encode()))
     files = []
     for arrow_type, kind, width in TYPES:
@@ -190,35 +191,35 @@ def pattern_files(name, wanted):
         for compression, block_size in settings():
             label = f"{wanted.name.lower()}_{arrow_type}_{compression}_{block_size // 1024}k"
             files.append((label, values, (arrow_type, kind, width), compression, block_size, wanted))
-    return files
+    await run_files(dut, name, files)
 
 
 @cocotb.test(timeout_time=20, timeout_unit="ms")
 async def test_orc_short_repeat(dut):
-    await run_files(dut, "test_orc_short_repeat", pattern_files("test_orc_short_repeat", RunType.SHORT_REPEAT))
+    await run_pattern(dut, RunType.SHORT_REPEAT)
 
 
 @cocotb.test(timeout_time=20, timeout_unit="ms")
 async def test_orc_delta(dut):
-    await run_files(dut, "test_orc_delta", pattern_files("test_orc_delta", RunType.DELTA))
+    await run_pattern(dut, RunType.DELTA)
 
 
 @cocotb.test(timeout_time=20, timeout_unit="ms")
 async def test_orc_direct(dut):
-    await run_files(dut, "test_orc_direct", pattern_files("test_orc_direct", RunType.DIRECT))
+    await run_pattern(dut, RunType.DIRECT)
 
 
 @cocotb.test(timeout_time=20, timeout_unit="ms")
 async def test_orc_patched_base(dut):
-    await run_files(dut, "test_orc_patched_base", pattern_files("test_orc_patched_base", RunType.PATCHED_BASE))
+    await run_pattern(dut, RunType.PATCHED_BASE)
 
 
 @cocotb.test(timeout_time=40, timeout_unit="ms")
 async def test_orc_several_blocks(dut):
     # 9,000 values of 64 bits fill more than one 64 KiB block, so the first chunk inflates to
-    # exactly the chunk-size limit
+    # exactly the chunk-size limit; 128 KiB would repeat the single chunk of 256 KiB
     rng = random.Random(zlib.crc32(b"test_orc_several_blocks"))
     values = palette_values(rng, 9000, 64)
     files = [(f"palette_int64_{compression}_{block_size // 1024}k", values, TYPES[2], compression, block_size,
-              RunType.DIRECT) for compression, block_size in settings() if block_size != BLOCK_SIZES[1]]
+              RunType.DIRECT) for compression, block_size in settings() if block_size != 128 * 1024]
     await run_files(dut, "test_orc_several_blocks", files)
