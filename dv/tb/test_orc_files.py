@@ -75,8 +75,8 @@ def direct_values(rng, rows, bits):
 
 def patched_values(rng, rows, bits):
     # outliers lie above the small values, because an outlier that becomes the run's minimum
-    # makes the writer fall back to direct; every other window holds two outliers more than
-    # 255 rows apart, which the writer must bridge with a filler entry
+    # makes the writer fall back to direct. Every other window holds two outliers more than
+    # 255 rows apart, which the writer must bridge with a filler entry.
     high = signed_range(bits)[1]
     values = []
     while len(values) < rows:
@@ -217,7 +217,7 @@ async def test_orc_patched_base(dut):
 @cocotb.test(timeout_time=40, timeout_unit="ms")
 async def test_orc_several_blocks(dut):
     # 9,000 values of 64 bits fill more than one 64 KiB block, so the first chunk inflates to
-    # exactly the chunk-size limit; 128 KiB would repeat the single chunk of 256 KiB
+    # exactly the chunk-size limit. A 128 KiB block would give the same single chunk as 256 KiB.
     rng = random.Random(zlib.crc32(b"test_orc_several_blocks"))
     values = palette_values(rng, 9000, 64)
     files = [(f"palette_int64_{compression}_{block_size // 1024}k", values, TYPES[2], compression, block_size,
