@@ -714,20 +714,17 @@ registers and ``?:`` arms of hw_dec, not the lanes of its adders and networks.
    * - Run
      - Result
    * - ``DEC_SEED`` 1
-     - 12 tests passed, ``test_kill_behind_live`` failed (known issue), 32 to 41 s on the shared
-       machine
-   * - ``DEC_SEED`` 2 to 6
-     - the same in each run
+     - 13 tests passed, 32 to 41 s on the shared machine
    * - hw_dec coverage from this testbench alone, ``DEC_SEED`` 1
      - lines 67 of 67, branches 125 of 125
 
-``test_kill_behind_live`` fails on the checker, not on the unit. hw_hdr frees the halves of
-a killed job in the cycle after the kill and may give one to the next job, which writes its
-patch list while the killed command still waits in the run slice behind a live one. When the
-killed command reaches the head and is dropped in the cycle of a list step to its half,
-``pt_write_apart`` in ``hw_dec_sva`` fails, although the dropped command reads nothing. Built
-without ``hw_dec_sva``, the test passes with every value, error and buffer read as the model
-and the protocol require. The check must leave out a head command whose slot is killed.
+``test_kill_behind_live`` first failed on the checker, not on the unit. hw_hdr frees the
+halves of a killed job in the cycle after the kill and may give one to the next job, which
+writes its patch list while the killed command still waits in the run slice behind a live
+one. When the killed command reached the head and was dropped in the cycle of a list step to
+its half, ``pt_write_apart`` in ``hw_dec_sva`` fired, although a dropped command reads
+nothing. The check now leaves out a head command whose slot is killed, and the test passes.
+Seeds 2 to 6 were run before that change, with the other 12 tests passing in each.
 
 Chunk walker (``dv/unit/chk``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -897,15 +894,13 @@ start mid-byte. A token can start at any row, so its bits start mid-byte and can
 64-row word or a 512-row beat, which the random token sizes cover.
 
 With the default seed the 12 tests simulate about 141,000 cycles and took 39 to 69 s with
-two runs in parallel on the shared machine. 11 pass. ``test_kills`` fails on two assertions of
-``hw_flt_sva``. It is listed in ``dv/unit/flt/known_issues.txt``, and ``make test`` counts
-it apart. A kill that rises as a job's partial last beat is taken leaves the job's
-end-of-job token in the output slice, and the slice presents it for one more cycle, as the
-architecture allows. ``bytes_total`` compares that token with the byte count that the kill
-has cleared, and ``ob_hold`` indexes ``job_kill`` with the ``ob_slot`` of the following
-cycle, not with the slot of the held token. With ``bytes_total`` limited to a slot that is
-not killed and ``ob_hold`` indexed by ``$past(ob_slot)``, in a copy of the checker,
-``test_kills`` passes.
+two runs in parallel on the shared machine, and all pass. ``test_kills`` first failed on two
+assertions of ``hw_flt_sva``. A kill that rises as a job's partial last beat is taken leaves
+the job's end-of-job token in the output slice, and the slice presents it for one more cycle,
+as the architecture allows. ``bytes_total`` compared that token with the byte count that the
+kill had cleared, and ``ob_hold`` indexed ``job_kill`` with the ``ob_slot`` of the following
+cycle, not with the slot of the held token. ``bytes_total`` now skips a killed slot and
+``ob_hold`` is indexed by ``$past(ob_slot)``.
 
 From this bench alone hw_flt has 174 of 179 lines (97.2%) and 168 of 172 branches (97.7%).
 The misses are in ``hw_flt_bmi.v``: the moves to ``BMI_DRAIN`` from ``BMI_PLAN`` and
@@ -914,7 +909,7 @@ job's last token takes its bits from the last bitmap-in beat, so the reader neve
 end of its job while reads are left to issue or beats are in flight.
 
 Twelve faults were planted by hand in a copy of hw_flt, each chosen by a plusarg, and every
-test ran against each of them. Eleven were caught by tests other than ``test_kills``. The
+test ran against each of them. Eleven were caught by tests other than ``test_kills``, which then still failed on the checker. The
 twelfth removes the kill bypass of the packer's run offset, which matters only when a token
 of the next job loads in the first cycle of a kill, and the in-order token stream never
 offers one there.

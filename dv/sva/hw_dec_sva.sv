@@ -52,6 +52,7 @@ module hw_dec_sva (
     input wire cmd_valid,
     input wire cmd_read,
     input wire cmd_half,
+    input wire [1:0] cmd_slot,
     input wire op_valid_s1,
     input wire op_patched_s1,
     input wire look_half_s1,
@@ -160,9 +161,10 @@ module hw_dec_sva (
     op_valid_s2 && op_patched_s2 |-> $countones(spread_valid) == $countones(window_valid));
 
   // the patch table of a half is never written while that half is being read
+  // a killed command aborts without reading, so its half may already be refilled
   pt_write_apart :
   assert property (@(posedge clk) disable iff (!rst_n)
-    pt_wr_valid |-> !(cmd_valid && cmd_read && (cmd_half == pt_wr_half)) &&
+    pt_wr_valid |-> !(cmd_valid && cmd_read && !job_kill[cmd_slot] && (cmd_half == pt_wr_half)) &&
       !(op_valid_s1 && op_patched_s1 && (look_half_s1 == pt_wr_half)));
 
   // nor while its compacted step lands one cycle after the write
@@ -330,6 +332,7 @@ bind hw_dec hw_dec_sva u_sva (
     .cmd_valid       (u_seq.cmd_valid_q),
     .cmd_read        (u_seq.cmd_read_q),
     .cmd_half        (u_seq.cmd_half_q),
+    .cmd_slot        (u_seq.cmd_slot_q),
     .op_valid_s1     (u_seq.op_valid_s1),
     .op_patched_s1   (u_seq.op_patched_s1),
     .look_half_s1    (u_patch.look_half_s1),

@@ -89,7 +89,7 @@ module hw_flt_sva #(
   ob_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
     ob_valid && !ob_ready |=>
-      job_kill[ob_slot] ||
+      job_kill[$past(ob_slot)] ||
         (ob_valid && $stable(
       {ob_data, ob_bytes, ob_slot, ob_eoj, ob_values, ob_rows}
   )));
@@ -155,9 +155,10 @@ module hw_flt_sva #(
   bb_partial_last :
   assert property (@(posedge clk) disable iff (!rst_n) bb_valid && !bb_eoj |-> !bb_partial_q[bb_slot]);
 
+  // a killed job's end token may stay on offer after its count was cleared
   bytes_total :
   assert property (@(posedge clk) disable iff (!rst_n)
-    ob_valid && ob_eoj |-> bytes_q[ob_slot] == ob_expect);
+    ob_valid && ob_eoj && !job_kill[ob_slot] |-> bytes_q[ob_slot] == ob_expect);
 
   // accumulator
   accept_offset :
