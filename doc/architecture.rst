@@ -360,8 +360,10 @@ Both writers take their beats through a two-entry register slice, so ``ob_ready`
 ``bb_ready`` come from flops, and a beat held in a slice counts in ``wr_busy`` of its slot.
 The output writer gathers a job's beats into 32-beat bursts in a 4 KiB buffer of two
 halves, cuts bursts at 4 KiB boundaries and at the job's end, clips every beat's strobes
-to the output window, and raises ``OUT_OVERFLOW`` when a beat would pass the capacity. A
-burst's AW is issued only when its data is complete. At most 8 bursts are outstanding.
+to the output window, and raises ``OUT_OVERFLOW`` when a beat would pass the capacity.
+Beats that lie wholly past the window are counted and dropped, so no burst reaches past
+the window while the kill that follows the error is on its way. A burst's AW is issued
+only when its data is complete. At most 8 bursts are outstanding.
 Write beats read from the buffers pass a three-entry queue and a data register, which
 drives the W channel from flops.
 The bitmap writer has its own 1 KiB buffer and issues 8-beat bursts. When a job's

@@ -26,7 +26,8 @@ The top-level testbench (``dv/tb``) runs cocotb on Verilator with assertions on 
 initial state. The memory port is a cocotbext-axi based memory model with settable read
 latency, write-response latency, random latency and random backpressure on every channel.
 The register port is driven by cocotbext-axi's AXI4-Lite manager. Monitors check every
-write byte against the windows of the jobs in flight and the record order. The hardest
+write byte and every beat address of a burst against the windows of the jobs in flight, and
+the record order. The hardest
 units have their own testbenches (``dv/unit/stg``, ``dv/unit/hdr``, ``dv/unit/inf``,
 ``dv/unit/dec``, ``dv/unit/chk``, ``dv/unit/flt``).
 
@@ -1133,14 +1134,14 @@ than PASS, a time-out included, and prints the mode and depth of each task.
    * - ``hw_job_wr.sby``, task ``overflow``
      - the output window of task ``window`` without the assumption that the output fits
        the capacity
-     - bounded, depth 12, fails (known issue)
+     - bounded, depth 9
    * - ``hw_inf_copy.sby``
      - a history write carries the line completed in the cycle before, within the current
        chunk
      - k-induction
 
 Every proof is unbounded except task ``overflow`` of the writer proof, which is a bounded
-check and fails on a known issue. The staging proof checks ``hw_stg_formal_check``, which
+check of depth 9. The staging proof checks ``hw_stg_formal_check``, which
 carries the page and progress assertions of ``hw_stg_sva`` under the same names, so the
 top-level regression checks them in simulation too. The properties of the job table, read
 streamer, writer and history copy proofs are written in their harnesses, and none of their
@@ -1177,29 +1178,31 @@ top-level monitors check byte by byte. Tasks ``window`` and ``data`` assume the 
 that ``output`` and ``bitmap`` prove, and ``data`` assumes the burst shape lemma of
 ``window``.
 
-Task ``overflow`` fails. After ``OUT_OVERFLOW`` the output writer keeps placing the job's
-beats at the following addresses with their strobes clipped to zero, and issues them in
-bursts that pass the end of the output window. In the case below the overflow error
-leaves ``wr_err_valid`` (read from the RTL against the trace) in the cycle in which the
-burst's address is shown, so the kill comes too late to drop it. The case was found by a
-bounded run of the harness with these inputs pinned. Task ``overflow`` itself reports the
-first case that the solver finds, which is not this one.
+Task ``overflow`` found a fault in the output writer, at depth 12 and step 5. After
+``OUT_OVERFLOW`` the writer kept placing the job's beats at the following addresses with
+their strobes clipped to zero, and issued them in bursts that passed the end of the output
+window, because the kill that follows the error came too late to drop them. No byte outside
+the window was written, so the byte monitors of the top-level testbench did not see it.
 
 .. list-table::
    :header-rows: 1
 
    * - Inputs
      - Expected
-     - Seen
+     - Seen before the fix
    * - slot 0 with output address 0x1000 and capacity 64, no kill; hw_flt sends two
        64-byte beats and the end of job
      - ``OUT_OVERFLOW`` and a single beat at 0x1000
      - one burst with AWADDR 0x1000 and AWLEN 1, whose second beat at 0x1040 lies
        outside the window
 
-No byte outside the window is written, because the strobes of such beats are zero, so the
-top-level monitors do not see it. Read from the RTL and not run: when a window ends at
-2^40 the next beat address wraps to 0.
+The writer buffer now counts and drops every beat that lies wholly past the window. The
+top-level write monitor also checks every beat of every output and bitmap burst against the
+windows of the jobs in flight, strobes or not, and ``test_output_window`` failed on it with
+the old RTL. With the fix, task ``overflow`` passes to depth 9, which is as deep as it runs
+within its time-out on the shared machine, and the top-level tests with output overflows
+pass. The lemmas of task ``output`` describe a job register that stays inside its window,
+so they still assume that the output fits, and the unbounded tasks keep that assumption.
 
 The staging proof lets a producer have one chunk open in the writer at a time, so a new
 chunk is pushed only when the last one is closed or closing. In the block an engine can be

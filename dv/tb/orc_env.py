@@ -439,6 +439,17 @@ class OrcEnv:
             raise AssertionError(f"write with AWID {burst.ident} at {burst.address:#x}")
         self.write_beats[burst.ident] += len(beats)
         windows = [job.windows[burst.ident] for job in self.live if job.windows.get(burst.ident) is not None]
+        kind = "output" if burst.ident == WID_OUTPUT else "bitmap-out"
+
+        # every beat of the burst, strobes or not, lies in a window
+        first = burst.address // BEAT_BYTES * BEAT_BYTES
+        for beat in range(burst.beats):
+            address = first + beat * BEAT_BYTES
+            if not any(window.touches_beat(address) for window in windows):
+                raise AssertionError(
+                    f"write burst at {burst.address:#x} of {burst.beats} beats (AWID {burst.ident}) reaches "
+                    f"beat {address:#x} outside the {kind} window of every job in flight ({self.state()})")
+
         for position, job in enumerate(self.live):
             window = job.windows.get(burst.ident)
             if window is not None and any(strobe and window.holds(address + (strobe & -strobe).bit_length() - 1)
@@ -464,7 +475,6 @@ class OrcEnv:
                     byte = address + lane
                     if not any(job.windows.get(burst.ident) is not None
                                and job.windows[burst.ident].holds(byte) for job in self.live):
-                        kind = "output" if burst.ident == WID_OUTPUT else "bitmap-out"
                         raise AssertionError(
                             f"write of byte {byte:#x} (AWID {burst.ident}) outside the {kind} "
                             f"window of every job in flight ({self.state()})")

@@ -136,10 +136,14 @@ module hw_job_wbuf #(
   wire wb_ovf_done = !wb_new_job && wb_ovf_done_q;
   wire wb_room_short = (wb_room < {{(ROOM_W - 7) {1'b0}}, in_bytes});
   wire [6:0] wb_clip = wb_room_short ? wb_room[6:0] : in_bytes;
+
+  // a beat wholly past the window is counted but never buffered, so no burst leaves the window
+  wire wb_spill = (wb_room == {ROOM_W{1'b0}});
+  wire wb_store = wb_beat && !wb_spill;
   wire [COUNT_W-1:0] wb_index = wb_filling ? wb_count_q[wb_fill_q] : {COUNT_W{1'b0}};
   wire wb_half_full = (wb_index == HALF_BEATS - 1);
   wire wb_page_end = (wb_beat_addr[HW_BEAT_W-1:0] == PAGE_LAST);
-  wire wb_close_beat = wb_beat && (wb_half_full || wb_page_end);
+  wire wb_close_beat = wb_store && (wb_half_full || wb_page_end);
   wire wb_close_end = wb_end && wb_filling;
   wire wb_close = wb_close_beat || wb_close_end || wb_close_foreign;
 
@@ -243,7 +247,7 @@ module hw_job_wbuf #(
       for (i = 0; i < 2; i = i + 1) begin
         case (wb_state_q[i])
           HALF_FREE: begin
-            if (wb_beat && (wb_fill_q == i[0])) begin
+            if (wb_store && (wb_fill_q == i[0])) begin
               wb_state_q[i] <= wb_close_beat ? HALF_QUEUED : HALF_FILL;
               wb_slot_q[i]  <= in_slot;
               wb_count_q[i] <= {{(COUNT_W - 1) {1'b0}}, 1'b1};
@@ -256,7 +260,7 @@ module hw_job_wbuf #(
             end else if (wb_close && (wb_fill_q == i[0])) begin
               wb_state_q[i] <= HALF_QUEUED;
             end
-            if (wb_beat && (wb_fill_q == i[0])) begin
+            if (wb_store && (wb_fill_q == i[0])) begin
               wb_count_q[i] <= wb_count_q[i] + 1'b1;
             end
           end
@@ -284,7 +288,7 @@ module hw_job_wbuf #(
       .ADDR_W(HALF_W + 1)
   ) u_ram (
       .clk      (clk),
-      .ram_we   (wb_beat),
+      .ram_we   (wb_store),
       .ram_waddr({wb_fill_q, wb_index[HALF_W-1:0]}),
       .ram_wdata({wb_strobe, in_data}),
       .ram_re   (drain_en),

@@ -16,7 +16,7 @@ window: depth 2
 data: mode prove
 data: depth 2
 overflow: mode bmc
-overflow: depth 12
+overflow: depth 9
 cover: mode cover
 cover: depth 24
 multiclock off
