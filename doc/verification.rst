@@ -31,6 +31,14 @@ the record order. The hardest
 units have their own testbenches (``dv/unit/stg``, ``dv/unit/hdr``, ``dv/unit/inf``,
 ``dv/unit/dec``, ``dv/unit/chk``, ``dv/unit/flt``).
 
+The register header ``sw/hw_orc_regs.h`` is parsed by a model test
+(``dv/model/tests/test_regs_header.py``), which compares its offsets, fields, codings, structure
+layouts and error codes with the tables of the interface specification. Where the manager cannot
+produce a case, ``test_regs_edges`` drives the AXI4-Lite channels by hand, so that AW and W arrive
+in either order with gaps and an ``IRQ_STATUS`` clear can be placed on a chosen cycle around the
+event that sets the bit. The cycle at which each reaches the status register is found from the
+``irq`` pin, timed once for a set and once for a clear in the same test.
+
 Bound SystemVerilog checkers (``dv/sva``) carry the protocol rules of every handshake, the
 FIFO and queue invariants of each unit and, at the top, the AXI4 and AXI4-Lite rules and
 the record order.
@@ -311,6 +319,16 @@ Test plan
    * - Registers and ring
      - reset values, ID and CAP, RW1C, ``WSTRB`` other than 4'hF, write to an owned ring
        slot, illegal ``RING_TAIL``, access in the first cycle after reset
+   * - Register edges (``test_regs_edges``)
+     - every reserved word from 0x038 to 0x3FC and 0x800 to 0xFFC read and written with all ones
+       and all zeros, with every register and ring word compared afterwards; all 15 other byte
+       strobes on each register, a ring word and reserved words, ``ECC_COUNT`` holding a count;
+       bit 0 of ``GLOBAL_ERR`` and ``ABORT_INFO``; reset after every register was set, which keeps
+       the ring; AW and W skewed by up to nine cycles with held B and R and a read in between;
+       500 mixed accesses under random pauses on all five channels; every ``RING_TAIL`` value at
+       RING_DONE 0, 8 and 4, idle and with four jobs fetched, with bits above [3:0] set; an
+       ``IRQ_STATUS`` clear from four cycles before to four after an error record, a failed record
+       write and an ignored abort
    * - Descriptor check
      - each code in order, count 0, length 0, capacity 0
    * - Chunk framing
