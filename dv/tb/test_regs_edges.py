@@ -132,7 +132,8 @@ class Access:
 
 
 class LiteLog:
-    # handshake cycles of the register port in order; responses come back in request order
+    # handshake cycles of the register port in order, as responses come back in request order,
+    # with the irq pin and the record B responses
     def __init__(self, dut):
         self.dut = dut
         self.ar = []
@@ -140,6 +141,8 @@ class LiteLog:
         self.aw = []
         self.w = []
         self.b = []
+        self.irq = {}
+        self.record_b = []
         self.task = cocotb.start_soon(self._run())
 
     async def _run(self):
@@ -154,12 +157,18 @@ class LiteLog:
                                        ("b", dut.s_axil_bvalid, dut.s_axil_bready)):
                 if valid.value == 1 and ready.value == 1:
                     getattr(self, name).append(now)
+            self.irq[now] = int(dut.irq.value)
+            if dut.m_axi_bvalid.value == 1 and dut.m_axi_bready.value == 1 and int(dut.m_axi_bid.value) == WID_RECORD:
+                self.record_b.append(now)
 
     def write(self, number):
         return max(self.aw[number], self.w[number]), self.b[number]
 
     def read(self, number):
         return self.ar[number], self.r[number]
+
+    def edge(self, start, level):
+        return next((cycle for cycle in sorted(self.irq) if cycle > start and self.irq[cycle] == level), None)
 
     def stop(self):
         self.task.cancel()
@@ -609,29 +618,6 @@ async def test_regs_tail_rule(dut):
 
 
 # an interrupt status clear meeting the event that sets the bit
-class RaceLog:
-    def __init__(self, env):
-        self.dut = env.dut
-        self.irq = {}
-        self.record_b = []
-        self.task = cocotb.start_soon(self._run())
-
-    async def _run(self):
-        dut = self.dut
-        while True:
-            await RisingEdge(dut.clk)
-            now = cycle_now()
-            self.irq[now] = int(dut.irq.value)
-            if dut.m_axi_bvalid.value == 1 and dut.m_axi_bready.value == 1 and int(dut.m_axi_bid.value) == WID_RECORD:
-                self.record_b.append(now)
-
-    def edge(self, start, level):
-        return next((cycle for cycle in sorted(self.irq) if cycle > start and self.irq[cycle] == level), None)
-
-    def stop(self):
-        self.task.cancel()
-
-
 async def wait_for(env, condition, cycles, what):
     async def poll():
         while not condition():
@@ -727,7 +713,7 @@ async def record_race(env, port, log, kind, targets):
 async def test_regs_irq_clear_race(dut):
     env = await orc.make_env(dut, "test_regs_irq_clear_race", enable=False)
     port = LitePort(env)
-    log = RaceLog(env)
+    log = LiteLog(dut)
     await record_race(env, port, log, "error record", range(-4, 5))
     await record_race(env, port, log, "failed record", range(-4, 5))
 
@@ -742,10 +728,9 @@ async def test_regs_irq_clear_race(dut):
     set_latency = rise - access.accepted
     clear, _ = await clear_latency(env, port, log, orc.IRQ_ABORT_IGNORED)
     reached = []
-    port_log = LiteLog(dut)
     for gap in range(6):
         await env.write_ok(orc.IRQ_STATUS, 0x3F)
-        first = len(port_log.b)
+        first = len(log.b)
         events = [env.lite.init_write(orc.ABORT, ((gap + 7) % 16).to_bytes(4, "little"))]
         if gap:
             await ClockCycles(dut.clk, gap)
@@ -753,13 +738,12 @@ async def test_regs_irq_clear_race(dut):
         for event in events:
             await env.watch(event.wait(), orc.REGISTER_TIMEOUT, "abort and clear writes")
         await ClockCycles(dut.clk, 10)
-        abort, cleared = port_log.write(first)[0], port_log.write(first + 1)[0]
+        abort, cleared = log.write(first)[0], log.write(first + 1)[0]
         delta = abort + set_latency - cleared - clear
         status = await env.read(orc.IRQ_STATUS)
         wanted = orc.IRQ_ABORT_IGNORED if delta >= 0 else 0
         reached.append((delta, status))
         assert status == wanted, f"ignored abort accepted at {abort}, clear at {cleared}, set {delta} cycles " \
                                  f"after the clear: IRQ_STATUS {status:#x}, expected {wanted:#x}"
-    port_log.stop()
     dut._log.info("ignored abort race: (set minus clear, bits) %s", reached)
     log.stop()
