@@ -618,6 +618,11 @@ async def test_regs_tail_rule(dut):
 
 
 # an interrupt status clear meeting the event that sets the bit
+def rejected_job(env, label):
+    data, values = direct_stream(env.rng, 8, 32)
+    return env.job(data, len(values), width=32, codec=3, label=label)
+
+
 async def wait_for(env, condition, cycles, what):
     async def poll():
         while not condition():
@@ -653,8 +658,7 @@ async def record_race(env, port, log, kind, targets):
     await env.enable()
 
     def rejected(label):
-        data, values = direct_stream(env.rng, 8, 32)
-        job = env.job(data, len(values), width=32, codec=3, label=label)
+        job = rejected_job(env, label)
         if kind == "failed record":
             failing.add(job.record_addr & ~0x3F)
         return job
@@ -746,4 +750,59 @@ async def test_regs_irq_clear_race(dut):
         assert status == wanted, f"ignored abort accepted at {abort}, clear at {cleared}, set {delta} cycles " \
                                  f"after the clear: IRQ_STATUS {status:#x}, expected {wanted:#x}"
     dut._log.info("ignored abort race: (set minus clear, bits) %s", reached)
+    log.stop()
+
+
+# a ring word write meeting the record B response that hands its slot back
+@cocotb.test(timeout_time=10, timeout_unit="ms")
+async def test_regs_ring_handback(dut):
+    env = await orc.make_env(dut, "test_regs_ring_handback")
+    port = LitePort(env)
+    log = LiteLog(dut)
+    bursts = []
+    env.mem.write_observers.append(lambda burst, beats: bursts.append(burst) if burst.ident == WID_RECORD else None)
+    env.mem.set_latency(write=300)
+
+    # where the record B response falls after its burst, and how long the port takes a write
+    job = rejected_job(env, "handback timing")
+    await env.submit(job)
+    await wait_for(env, lambda: log.record_b, 2000, "record B response")
+    b_after_due = log.record_b[-1] - bursts[-1].due
+    await env.wait_idle()
+    env.check(job)
+    await RisingEdge(dut.clk)
+    access = await port.write(orc.RING_BASE + 4 * 11, 0)
+    start_to_accept = access.accepted - access.start
+
+    results = []
+    for offset in range(-4, 8):
+        job = rejected_job(env, f"handback {offset}")
+        seen_bursts = len(bursts)
+        answered = len(log.record_b)
+        await env.submit(job)
+        word = orc.RING_BASE + 64 * job.index + 4 * 11
+        old = await env.read(word)
+        await wait_for(env, lambda: len(bursts) > seen_bursts, 2000, "record write")
+        start = bursts[-1].due + b_after_due + offset - start_to_accept
+        assert start > cycle_now() + 2, f"record B response due too early for offset {offset}"
+        await ClockCycles(dut.clk, start - cycle_now())
+        value = env.rng.getrandbits(32)
+        access = await port.write(word, value)
+        await wait_for(env, lambda: len(log.record_b) > answered, 2000, "record B response")
+        await env.wait_idle()
+        env.check(job)
+        position = access.accepted - log.record_b[-1]
+        seen = await env.read(word)
+        case = f"write to ring slot {job.index} word 11 accepted {position} cycles after its record B response"
+        results.append((position, access.response))
+        if access.response == 0:
+            assert seen == value, f"{case} answered OKAY, word {seen:#x}, written {value:#x}"
+            assert position >= 0, f"{case} answered OKAY while the slot still belonged to the block"
+        else:
+            assert access.response == 2, f"{case} answered {access.response}"
+            assert seen == old, f"{case} answered SLVERR and changed the word from {old:#x} to {seen:#x}"
+    dut._log.info("handback: (write minus record B response, response) %s", sorted(results))
+    responses = [response for _, response in sorted(results)]
+    assert responses == sorted(responses, reverse=True), f"refused and taken writes interleave: {sorted(results)}"
+    assert {0, 2} <= set(responses), f"the sweep reached one response only: {sorted(results)}"
     log.stop()
