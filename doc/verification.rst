@@ -328,7 +328,9 @@ Test plan
        500 mixed accesses under random pauses on all five channels; every ``RING_TAIL`` value at
        RING_DONE 0, 8 and 4, idle and with four jobs fetched, with bits above [3:0] set; an
        ``IRQ_STATUS`` clear from four cycles before to four after an error record, a failed record
-       write and an ignored abort
+       write and an ignored abort; a ring word write and, with the ring full, a ``RING_TAIL``
+       write handing over the sixteenth slot, from four cycles before to several after the record
+       B response that hands a slot back
    * - Descriptor check
      - each code in order, count 0, length 0, capacity 0
    * - Chunk framing

@@ -806,3 +806,61 @@ async def test_regs_ring_handback(dut):
     assert responses == sorted(responses, reverse=True), f"refused and taken writes interleave: {sorted(results)}"
     assert {0, 2} <= set(responses), f"the sweep reached one response only: {sorted(results)}"
     log.stop()
+
+
+# with the ring full, a RING_TAIL write handing over the sixteenth slot meets the handback of the first
+@cocotb.test(timeout_time=10, timeout_unit="ms")
+async def test_regs_tail_at_handback(dut):
+    env = await orc.make_env(dut, "test_regs_tail_at_handback", enable=False)
+    port = LitePort(env)
+    log = LiteLog(dut)
+    bursts = []
+    env.mem.write_observers.append(lambda burst, beats: bursts.append(burst) if burst.ident == WID_RECORD else None)
+    env.mem.set_latency(write=300)
+    b_after_due = start_to_accept = None
+
+    results = []
+    for offset in [None] + list(range(-4, 6)):
+        done = await env.read(orc.RING_DONE)
+        jobs = [rejected_job(env, f"handback {offset} slot {number}") for number in range(16)]
+        for job in jobs[:15]:
+            await stage(env, job)
+        await env.hand_over()
+        await stage(env, jobs[15])
+        seen_bursts = len(bursts)
+        answered = len(log.record_b)
+        await env.enable()
+        await wait_for(env, lambda: len(bursts) > seen_bursts, 2000, "first record write")
+        if offset is None:
+            # timing round: the B response after its burst, and the port's time to take a write
+            await wait_for(env, lambda: len(log.record_b) > answered, 2000, "first record B response")
+            b_after_due = log.record_b[answered] - bursts[seen_bursts].due
+            await RisingEdge(dut.clk)
+            access = await port.write(orc.IRQ_ENABLE, 0)
+            start_to_accept = access.accepted - access.start
+            access = await port.write(orc.RING_TAIL, env.tail)
+        else:
+            start = bursts[seen_bursts].due + b_after_due + offset - start_to_accept
+            assert start > cycle_now() + 2, f"record B response due too early for offset {offset}"
+            await ClockCycles(dut.clk, start - cycle_now())
+            access = await port.write(orc.RING_TAIL | env.rng.choice((0, 0x10)), env.tail)
+            await wait_for(env, lambda: len(log.record_b) > answered, 2000, "first record B response")
+            position = access.accepted - log.record_b[answered]
+            results.append((position, access.response))
+            case = f"RING_TAIL write of {env.tail} with RING_DONE {done} accepted {position} cycles after the " \
+                   f"record B response of ring {done}"
+            assert access.response in (0, 2), f"{case} answered {access.response}"
+            assert access.response == 2 or position >= 0, f"{case} answered OKAY with the ring full"
+        if access.response != 0:
+            await ClockCycles(dut.clk, 4)
+            await env.hand_over()
+        for job in jobs:
+            await env.wait_job(job)
+            env.check(job)
+        await env.finish()
+        await env.enable(False)
+    dut._log.info("tail at handback: (write minus record B response, response) %s", sorted(results))
+    responses = [response for _, response in sorted(results)]
+    assert responses == sorted(responses, reverse=True), f"refused and taken writes interleave: {sorted(results)}"
+    assert {0, 2} <= set(responses), f"the sweep reached one response only: {sorted(results)}"
+    log.stop()
