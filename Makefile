@@ -124,7 +124,7 @@ gate:
 FORMAL_RUNS = stg:dv/formal/stg/hw_stg.sby:prove,progress,cover \
   job_table:dv/formal/job/hw_job_table.sby:prove,cover \
   job_rd:dv/formal/job/hw_job_rd.sby:own,land,deliver,cover \
-  job_wr:dv/formal/job/hw_job_wr.sby:output,bitmap,window,data,overflow,cover \
+  job_wr:dv/formal/job/hw_job_wr.sby:output,bitmap,window,data,cover \
   inf_copy:dv/formal/inf/hw_inf_copy.sby:prove,cover
 
 comma = ,

@@ -3,7 +3,6 @@ output
 bitmap
 window
 data
-overflow
 cover
 
 [options]
@@ -15,8 +14,6 @@ window: mode prove
 window: depth 2
 data: mode prove
 data: depth 2
-overflow: mode bmc
-overflow: depth 9
 cover: mode cover
 cover: depth 24
 multiclock off
@@ -47,8 +44,6 @@ window: chformal -assert2assume @buffers
 window: chformal -assert -remove @data
 data: chformal -assert2assume @shape
 data: chformal -assert -remove */* @data %d
-overflow: chformal -assume -remove */*m_out_fits
-overflow: chformal -assert -remove */*l_* @data
 cover: chformal -assert -remove */*
 ~cover: chformal -cover -remove */*
 # logic that only the removed checks read drops out

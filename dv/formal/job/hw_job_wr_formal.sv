@@ -389,17 +389,16 @@ module hw_job_wr_formal (
     end
   endgenerate
 
-  // The bitmap of a job is exactly its window, and its output fits the capacity. Task
-  // overflow drops the output rule to show what the writer sends after OUT_OVERFLOW.
-  m_out_fits :
-  assume property (@(posedge clk) disable iff (!rst_n) !take_beat[BUF_OUTPUT] || !room_short[BUF_OUTPUT]);
+  // A job's bitmap is ceil(count / 8) bytes, exactly its window, so it never runs short of
+  // room. The output may pass its capacity, which the writer reports as OUT_OVERFLOW.
   m_bmo_fits :
   assume property (@(posedge clk) disable iff (!rst_n) !take_beat[BUF_BITMAP] || !room_short[BUF_BITMAP]);
 
   // Buffer halves and the job register. A half holds 1 to HALF_BEATS beats in one 4 KiB page,
-  // only the fill half is open, and an open half ends at the job's next address. A half that
-  // waits for the writer lies in its job's window. The job register's room is the window
-  // less 64 bytes a beat, until a short beat has been taken.
+  // only the fill half is open, and a half that is open or waits for the writer lies in its
+  // job's window. The job register's room is the window less 64 bytes a beat until a short
+  // beat is taken. Once the room is zero every further beat is dropped, so the next address
+  // may pass the window and an open half no longer ends there.
   generate
     for (genvar b = 0; b < BUFFERS; b++) begin : g_buf
       localparam HALF_BEATS = (b == BUF_OUTPUT) ? 32 : 8;
@@ -411,8 +410,8 @@ module hw_job_wr_formal (
 
       l_job :
       assert property (@(posedge clk) disable iff (!rst_n) !job_valid[b] ||
-          (window_on[b][job_slot[b]] && (WINDOW_W'(job_offset) <= window_beats[b][job_slot[b]]) &&
-           (short_q[b][job_slot[b]] ||
+          (window_on[b][job_slot[b]] &&
+           ((job_room[b] == '0) || short_q[b][job_slot[b]] ||
             (job_used == (HW_ALIGN_ADDR_W + HW_BEAT_W + 1)'(window_bytes[b][job_slot[b]])))));
 
       // Job life of each slot. The slice counts match its entries, a stream closed by its end
@@ -485,7 +484,7 @@ module hw_job_wr_formal (
         l_half_job :
         assert property (@(posedge clk) disable iff (!rst_n) (half_state[b][h] != HALF_FILL) ||
             (job_valid[b] && (job_slot[b] == slot) &&
-             (job_next[b] == half_addr[b][h] + HW_ALIGN_ADDR_W'(half_count[b][h]))));
+             ((job_room[b] == '0) || (job_next[b] == half_addr[b][h] + HW_ALIGN_ADDR_W'(half_count[b][h])))));
 
         l_half_window :
         assert property (@(posedge clk) disable iff (!rst_n)
@@ -818,6 +817,9 @@ module hw_job_wr_formal (
   c_window_end :
   cover property (@(posedge clk) disable iff (!rst_n) m_axi_awvalid && (m_axi_awid == HW_WID_OUTPUT) &&
       (port_end == port_window_end) && (out_cap[aw_slot][HW_BEAT_W-1:0] != '0));
+  c_beat_dropped :
+  cover property (@(posedge clk) disable iff (!rst_n) take_beat[BUF_OUTPUT] && u_wr.u_obuf.wb_spill &&
+      (half_state[BUF_OUTPUT][fill_half[BUF_OUTPUT]] == HALF_FILL));
   c_killed_burst :
   cover property (@(posedge clk) disable iff (!rst_n) w_fire && (w_beat_q != '0) && (job_kill != '0));
   logic [HW_SLOTS-1:0] restarted_q;
