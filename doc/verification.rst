@@ -1114,9 +1114,10 @@ than PASS, a time-out included, and prints the mode and depth of each task.
      - k-induction
    * - ``hw_job_wr.sby``, tasks ``output`` and ``bitmap``
      - a buffer half holds 1 to 32 (bitmap 8) beats in one 4 KiB page, and a half that is
-       open or waiting for the address channel lies in the window of its job; a job that
-       has ended leaves nothing in the input slice or the job register for the next job of
-       its slot
+       open or waiting for the address channel lies in the window of its job, also once
+       the output has passed its capacity; the job register's room is the window less 64
+       bytes a beat until the room runs out or a short beat is taken; a job that has ended
+       leaves nothing in the input slice or the job register for the next job of its slot
      - k-induction
    * - ``hw_job_wr.sby``, task ``window``
      - every output and bitmap-out burst lies in its job's window and every record burst at
@@ -1131,19 +1132,13 @@ than PASS, a time-out included, and prints the mode and depth of each task.
        without a gap whatever the kills, so no burst is left half written; the write data
        FIFO and the address queue never overflow
      - k-induction
-   * - ``hw_job_wr.sby``, task ``overflow``
-     - the output window of task ``window`` without the assumption that the output fits
-       the capacity
-     - bounded, depth 9
    * - ``hw_inf_copy.sby``
      - a history write carries the line completed in the cycle before, within the current
        chunk
      - k-induction
 
-Every proof is unbounded except task ``overflow`` of the writer proof, which is a bounded
-check of depth 9. The staging proof checks ``hw_stg_formal_check``, which
-carries the page and progress assertions of ``hw_stg_sva`` under the same names, so the
-top-level regression checks them in simulation too. The properties of the job table, read
+Every proof is unbounded. The staging proof checks ``hw_stg_formal_check``, which carries
+the page and progress assertions of ``hw_stg_sva`` under the same names, so the top-level regression checks them in simulation too. The properties of the job table, read
 streamer, writer and history copy proofs are written in their harnesses, and none of their
 assertion names appears in a bound checker.
 
@@ -1171,18 +1166,20 @@ kill is released, and none in the last cycle of a kill, because its own busy cov
 token. The descriptor check keeps each window below 2^40. The harness assumes hw_flt's
 packing on the beats that leave the input slices: a beat carries 1 to 64 bytes, and after
 a beat of less than 64 bytes the next token of that job is its end of job. It also assumes
-that a job's bitmap and, outside task ``overflow``, its output fit their windows. A
-burst's job is the slot that the multiplexer keeps for its B response. The buffer RAMs'
-read data is free, so the proof says nothing about the write data and strobes, which the
-top-level monitors check byte by byte. Tasks ``window`` and ``data`` assume the lemmas
-that ``output`` and ``bitmap`` prove, and ``data`` assumes the burst shape lemma of
-``window``.
+that a job's bitmap fits its window, which holds by construction because a bitmap of
+``count`` rows is ``ceil(count / 8)`` bytes, exactly the bitmap-out window. The output has
+no such rule, so the proof covers jobs that end with ``OUT_OVERFLOW``. A burst's job is the
+slot that the multiplexer keeps for its B response. The buffer RAMs' read data is free, so
+the proof says nothing about the write data and strobes, which the top-level monitors
+check byte by byte. Tasks ``window`` and ``data`` assume the lemmas that ``output`` and
+``bitmap`` prove, and ``data`` assumes the burst shape lemma of ``window``.
 
-Task ``overflow`` found a fault in the output writer, at depth 12 and step 5. After
-``OUT_OVERFLOW`` the writer kept placing the job's beats at the following addresses with
-their strobes clipped to zero, and issued them in bursts that passed the end of the output
-window, because the kill that follows the error came too late to drop them. No byte outside
-the window was written, so the byte monitors of the top-level testbench did not see it.
+The former bounded task ``overflow``, which ran the harness without the capacity rule,
+found a fault in the output writer at depth 12 and step 5. After ``OUT_OVERFLOW`` the
+writer kept placing the job's beats at the following addresses with their strobes clipped
+to zero, and issued them in bursts that passed the end of the output window, because the
+kill that follows the error came too late to drop them. No byte outside the window was
+written, so the byte monitors of the top-level testbench did not see it.
 
 .. list-table::
    :header-rows: 1
@@ -1199,10 +1196,14 @@ the window was written, so the byte monitors of the top-level testbench did not 
 The writer buffer now counts and drops every beat that lies wholly past the window. The
 top-level write monitor also checks every beat of every output and bitmap burst against the
 windows of the jobs in flight, strobes or not, and ``test_output_window`` failed on it with
-the old RTL. With the fix, task ``overflow`` passes to depth 9, which is as deep as it runs
-within its time-out on the shared machine, and the top-level tests with output overflows
-pass. The lemmas of task ``output`` describe a job register that stays inside its window,
-so they still assume that the output fits, and the unbounded tasks keep that assumption.
+the old RTL. The top-level tests with output overflows pass with the fix. The job register
+keeps advancing its next address and byte total on a dropped beat, so its lemma (``l_job``)
+allows three cases: the room is zero, the last beat taken was shorter than 64 bytes, or the
+beats up to the next address and the room add up to the window. An open half ends at the
+job's next address only while the room is not zero, because no beat is stored after that.
+With these lemmas the unbounded tasks need no capacity rule, and task ``window`` proves the
+output window for overflowing jobs in every reachable state. Cover ``c_beat_dropped`` shows
+a beat dropped while the job's half is still open.
 
 The staging proof lets a producer have one chunk open in the writer at a time, so a new
 chunk is pushed only when the last one is closed or closing. In the block an engine can be
