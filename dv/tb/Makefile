@@ -18,7 +18,7 @@ RTL_COVERAGE ?= 1
 TEST_MODULES ?= test_build test_regs test_stream test_values test_patched test_filter test_output test_jobs \
   test_abort test_random test_patched_base test_filter_modes test_inflate test_ecc test_abort_all test_hostile \
   test_coverage test_backpressure test_edges test_windows test_rle_limits test_corrupt \
-  test_stress test_select test_fill test_deflate_rules test_orc_files
+  test_stress test_select test_fill test_deflate_rules test_orc_files test_overflow
 RATE_MODULE = test_rate
 
 # module.test for every cocotb test found in the modules
