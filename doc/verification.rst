@@ -624,6 +624,16 @@ Test plan
        intended result, and zlib (``decompressobj(-15)``) must accept exactly the bodies that the
        model accepts. zlib accepts a body when it reaches the final block with no error and no byte
        left over.
+   * - Output overflow (``test_overflow``)
+     - Jobs that overflow capacities of 0, 1, 63, 64 and 65 bytes, of 31 and 32 beats, of one page,
+       of windows that end on or cross a 4 KiB boundary and of 16 pages and a byte, by one value, one
+       beat or many beats, at every output width and in every filter mode. Each output window starts
+       at the beat after the last one that the window before it touches, and a monitor of the test
+       requires every output and bitmap-out burst to lie in the window of one job, in submission
+       order, with the model's bytes under its strobes. The same jobs run with AWREADY or WREADY held
+       low or the B responses held back for 2,500 cycles, and with aborts of the victim every five
+       cycles, of the job after it and abort-all across the stretch where the overflow is found,
+       which must give both aborted and ``OUT_OVERFLOW`` records.
    * - Later releases
      - patched base with fillers, non-increasing patch indices and 35- to 40-bit patch
        entries at 32-bit output; the filter modes with operators at the bounds, chained
