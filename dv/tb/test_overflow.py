@@ -103,14 +103,6 @@ class BurstOwners:
                                          f"{result[offset]:#04x}")
 
 
-def bitmap_of(flags):
-    out = bytearray((len(flags) + 7) // 8)
-    for row, flag in enumerate(flags):
-        if flag:
-            out[row >> 3] |= 1 << (row & 7)
-    return bytes(out)
-
-
 def make_job(env, chain, width, capacity, rows, mode=Mode.NONE, label=""):
     # rows is the number of rows the filter keeps; the predicate drops the rows that hold the
     # width's top value and the bitmap-in drops its own share
@@ -133,7 +125,8 @@ def make_job(env, chain, width, capacity, rows, mode=Mode.NONE, label=""):
     if mode == Mode.PRED:
         fields["bmo_enable"] = rng.random() < 0.5
     if mode in (Mode.BITMAP, Mode.PRED_BITMAP):
-        fields["bitmap_in"] = bitmap_of([row not in by_bitmap for row in range(count)])
+        marked = sum(1 << row for row in range(count) if row not in by_bitmap)
+        fields["bitmap_in"] = marked.to_bytes((count + 7) // 8, "little")
     if mode == Mode.PRED_BITMAP or fields.get("bmo_enable"):
         fields["bmo_addr"] = chain.bitmaps.take((count + 7) // 8)
     job = env.job(stream, count, width=width, signed=signed, capacity=capacity, out_addr=chain.take(capacity),
@@ -193,8 +186,8 @@ async def test_overflow_small_capacities(dut):
     for capacity in (0, 1, 63, 64, 65):
         for width in WIDTHS:
             for label, over in OVERFLOWS:
-                jobs.append(victim(env, chain, width, capacity, over, label=f"asked {label} more, "))
-                jobs.append(neighbour(env, chain, width))
+                jobs += [victim(env, chain, width, capacity, over, label=f"asked {label} more, "),
+                         neighbour(env, chain, width)]
     await run_checked(env, jobs)
 
 
@@ -222,18 +215,17 @@ async def test_overflow_bursts_and_pages(dut):
 
             # the neighbour before ends where the window under test starts
             chain.page(offset - 2 * BEAT_BYTES)
-            jobs.append(neighbour(env, chain, width, beats=2))
-            jobs.append(victim(env, chain, width, capacity, over,
-                               label=f"at page offset {offset}, asked {label} more, "))
-            jobs.append(neighbour(env, chain, width))
+            jobs += [neighbour(env, chain, width, beats=2),
+                     victim(env, chain, width, capacity, over, label=f"at page offset {offset}, asked {label} more, "),
+                     neighbour(env, chain, width)]
 
     # large windows over several pages
     for capacity, offset, width, over in ((3 * PAGE_BYTES + 700, 1536, 16, 200 * BEAT_BYTES),
                                           (16 * PAGE_BYTES + 1, 0, 32, 1)):
         chain.page(offset - BEAT_BYTES)
-        jobs.append(neighbour(env, chain, width, beats=1))
-        jobs.append(victim(env, chain, width, capacity, over, label=f"at page offset {offset}, "))
-        jobs.append(neighbour(env, chain, width))
+        jobs += [neighbour(env, chain, width, beats=1),
+                 victim(env, chain, width, capacity, over, label=f"at page offset {offset}, "),
+                 neighbour(env, chain, width)]
     await run_checked(env, jobs)
 
 
