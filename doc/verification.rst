@@ -630,10 +630,10 @@ Test plan
        beat or many beats, at every output width and in every filter mode. Each output window starts
        at the beat after the last one that the window before it touches, and a monitor of the test
        requires every output and bitmap-out burst to lie in the window of one job, in submission
-       order, with the model's bytes under its strobes. The same jobs run with AWREADY or WREADY held
-       low or the B responses held back for 2,500 cycles, and with aborts of the victim every five
-       cycles, of the job after it and abort-all across the stretch where the overflow is found,
-       which must give both aborted and ``OUT_OVERFLOW`` records.
+       order, with the model's bytes under its strobes. Further jobs run with AWREADY or WREADY held
+       low or the B responses held back for 2,500 cycles, and with aborts of an overflowing job (every
+       five cycles), of the job after it and abort-all across the stretch where the overflow is found,
+       which must give both aborted and ``OUT_OVERFLOW`` records for the overflowing job.
    * - Later releases
      - patched base with fillers, non-increasing patch indices and 35- to 40-bit patch
        entries at 32-bit output; the filter modes with operators at the bounds, chained
