@@ -1209,10 +1209,14 @@ the window was written, so the byte monitors of the top-level testbench did not 
 The writer buffer now counts and drops every beat that lies wholly past the window. The
 top-level write monitor also checks every beat of every output and bitmap burst against the
 windows of the jobs in flight, strobes or not, and ``test_output_window`` failed on it with
-the old RTL. With the fix, task ``overflow`` passes to depth 9, which is as deep as it runs
-within its time-out on the shared machine, and the top-level tests with output overflows
-pass. The lemmas of task ``output`` describe a job register that stays inside its window,
-so they still assume that the output fits, and the unbounded tasks keep that assumption.
+the old RTL. Four of the five ``test_overflow`` tests also fail with the old RTL, on bursts
+that run from the overflowing job's window into the next job's window. Only the burst
+monitor of ``test_overflow`` catches these, because every beat still lies in the window of
+a job in flight. With the fix, task ``overflow`` passes to depth 9, which is as deep as it
+runs within its time-out on the shared machine, and the top-level tests with output
+overflows pass. The lemmas of task ``output`` describe a job register that stays inside its
+window, so they still assume that the output fits, and the unbounded tasks keep that
+assumption.
 
 The staging proof lets a producer have one chunk open in the writer at a time, so a new
 chunk is pushed only when the last one is closed or closing. In the block an engine can be
