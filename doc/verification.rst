@@ -644,6 +644,16 @@ Test plan
        intended result, and zlib (``decompressobj(-15)``) must accept exactly the bodies that the
        model accepts. zlib accepts a body when it reaches the final block with no error and no byte
        left over.
+   * - Output overflow (``test_overflow``)
+     - Jobs that overflow capacities of 0, 1, 63, 64 and 65 bytes, of 31 and 32 beats, of one page,
+       of windows that end on or cross a 4 KiB boundary and of 16 pages and a byte, by one value, one
+       beat or many beats, at every output width and in every filter mode. Each output window starts
+       at the beat after the last one that the window before it touches, and a monitor of the test
+       requires every output and bitmap-out burst to lie in the window of one job, in submission
+       order, with the model's bytes under its strobes. Further jobs run with AWREADY or WREADY held
+       low or the B responses held back for 2,500 cycles, and with aborts of an overflowing job (every
+       five cycles), of the job after it and abort-all across the stretch where the overflow is found,
+       which must give both aborted and ``OUT_OVERFLOW`` records for the overflowing job.
    * - Later releases
      - patched base with fillers, non-increasing patch indices and 35- to 40-bit patch
        entries at 32-bit output; the filter modes with operators at the bounds, chained
@@ -1216,14 +1226,17 @@ written, so the byte monitors of the top-level testbench did not see it.
 The writer buffer now counts and drops every beat that lies wholly past the window. The
 top-level write monitor also checks every beat of every output and bitmap burst against the
 windows of the jobs in flight, strobes or not, and ``test_output_window`` failed on it with
-the old RTL. The top-level tests with output overflows pass with the fix. The job register
-keeps advancing its next address and byte total on a dropped beat, so its lemma (``l_job``)
-allows three cases: the room is zero, the last beat taken was shorter than 64 bytes, or the
-beats up to the next address and the room add up to the window. An open half ends at the
-job's next address only while the room is not zero, because no beat is stored after that.
-With these lemmas the unbounded tasks need no capacity rule, and task ``window`` proves the
-output window for overflowing jobs in every reachable state. Cover ``c_beat_dropped`` shows
-a beat dropped while the job's half is still open.
+the old RTL. Four of the five ``test_overflow`` tests also fail with the old RTL, on bursts
+that run from the overflowing job's window into the next job's window. Only the burst
+monitor of ``test_overflow`` catches these, because every beat still lies in the window of
+a job in flight. The top-level tests with output overflows pass with the fix. The job
+register keeps advancing its next address and byte total on a dropped beat, so its lemma
+(``l_job``) allows three cases: the room is zero, the last beat taken was shorter than 64
+bytes, or the beats up to the next address and the room add up to the window. An open half
+ends at the job's next address only while the room is not zero, because no beat is stored
+after that. With these lemmas the unbounded tasks need no capacity rule, and task
+``window`` proves the output window for overflowing jobs in every reachable state. Cover
+``c_beat_dropped`` shows a beat dropped while the job's half is still open.
 
 The staging proof lets a producer have one chunk open in the writer at a time, so a new
 chunk is pushed only when the last one is closed or closing. In the block an engine can be
