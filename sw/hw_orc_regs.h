@@ -25,6 +25,7 @@
   (HW_ORC_RING_BASE + HW_ORC_RING_SLOT_BYTES * (slot) + 4u * (word))
 
 #define HW_ORC_ID_VALUE        0x48574f52u
+#define HW_ORC_VERSION_VALUE   0x00010000u
 
 /* CAP */
 #define HW_ORC_CAP_INF         (1u << 0)

@@ -142,8 +142,7 @@ def test_ring_window_matches():
 
 def test_constant_values_match():
     assert evaluate("HW_ORC_ID_VALUE") == doc_number(REGISTERS["ID"][3])
-    assert "HW_ORC_VERSION_VALUE" not in MACROS or \
-        evaluate("HW_ORC_VERSION_VALUE") == doc_number(REGISTERS["VERSION"][3])
+    assert evaluate("HW_ORC_VERSION_VALUE") == doc_number(REGISTERS["VERSION"][3])
     assert evaluate("HW_ORC_ID_VALUE") == desc.ID_VALUE
 
 
