@@ -1017,12 +1017,12 @@ The hostile-input sweeps and the fault campaign (``test_corrupt``), the edge tes
 run in the main build only. Planted faults outside hw_inf run on the build without inflate,
 which compiles faster, unless their tests need the engines.
 
-One ``.ci/run`` in a clean clone took 2,922 s, on the 8-core machine while layouts (two or three
-at a time, up to 14 threads between them) and a gate-level simulation ran beside it. The run
-before it took 2,723 s beside two layouts with seven threads (load average 16.8, at most
-22.1), and sampled every 20 s it ran the proofs from the first to the 32nd minute, the
-planted faults from the 18th to the 45th, and simulator builds and test runs throughout.
-The run time on an idle machine has not been measured.
+One ``.ci/run`` in a clean clone took 3,206 s, on the 8-core machine while three layouts
+(up to 14 threads between them) ran beside it. Earlier runs took 2,922 s beside layouts and
+a gate-level simulation, and 2,723 s beside two layouts with seven threads. Sampled every 20 s, the last of these
+ran the proofs from the first to the 32nd minute, the planted faults from the 18th to the
+45th, and simulator builds and test runs throughout. The run time on an
+idle machine has not been measured.
 
 Rate runs
 ~~~~~~~~~
@@ -1088,10 +1088,11 @@ arms return each state machine to idle from an encoding that no input can produc
 ``code_bits`` sizes the field extractors.
 
 The covers of the protocol checkers are printed beside the cover points and do not fail
-the target. Seven of them were never hit before ``test_fill`` was added: the full covers of
-six ``hw_fifo`` instances, which are the FIFOs named under Checkers, and the ticket slice
-below. ``test_fill`` hits the full cover of the hw_hdr transition FIFO in its own runs, and
-the merged report of the whole regression has not been run since. The spare register of hw_inf's
+the target. Seven of them were never hit before ``test_fill`` and the hw_chk testbench were
+added: the full covers of six ``hw_fifo`` instances, which are the FIFOs named under
+Checkers, and the ticket slice below. In the merged report of the last ``.ci/run`` five are
+still never hit: the full covers of the hw_chk burst tracker, the read order FIFOs, the read
+output queue and the write address queue, and the ticket slice. The spare register of hw_inf's
 ticket slice (the ``hw_skid`` of width 123) is never filled. The chunk walker sends a ticket only to an engine reported idle, and the
 engine of a ticket held in the slice is idle (``hw_inf_sva``), so the head leaves in the
 cycle after it arrives. In ``test_inflate_four_jobs`` and

@@ -84,21 +84,22 @@ by `make rate`, and the inflate unit's by `make -C dv/unit/inf rate`.
 | failed job's record after detection | <= 4,000 cycles | 182 |
 | abort-all to idle | <= 4,000 cycles | 591 |
 
-Coverage of `rtl/` from `make coverage`, merged over the 164 top-level runs of the four
-builds and the three unit testbenches of the last `.ci/run`, in which 133 model tests, 33
-unit tests and 164 top-level tests passed with the bound checkers on every handshake, FIFO
-and skid slice. The target is 90% of lines and of branches in every unit and every cover
-point of the test plan hit, and every one was hit. Seven checker covers are not (listed).
+Coverage of `rtl/` from `make coverage`, merged over the 194 top-level runs of the four
+builds and the six unit testbenches (hw_stg, hw_hdr, hw_inf, hw_dec, hw_chk, hw_flt) of the
+last `.ci/run`, in which 150 model tests, 67 unit tests and 194 top-level tests passed with
+the bound checkers on every handshake, FIFO and skid slice. The target is 90% of lines and
+of branches in every unit and every cover point of the test plan hit, and every one was
+hit. Five checker covers are not (listed).
 
 | Unit | Lines | Branches |
 | --- | --- | --- |
-| hw_job | 411 / 412 (99.8%) | 411 / 415 (99.0%) |
-| hw_chk | 178 / 182 (97.8%) | 219 / 223 (98.2%) |
+| hw_job | 411 / 412 (99.8%) | 413 / 415 (99.5%) |
+| hw_chk | 178 / 182 (97.8%) | 220 / 223 (98.7%) |
 | hw_inf | 572 / 576 (99.3%) | 552 / 555 (99.5%) |
 | hw_stg | 120 / 120 (100%) | 166 / 166 (100%) |
 | hw_hdr | 285 / 293 (97.3%) | 266 / 269 (98.9%) |
 | hw_dec | 67 / 67 (100%) | 125 / 125 (100%) |
-| hw_flt | 174 / 179 (97.2%) | 167 / 172 (97.1%) |
+| hw_flt | 174 / 179 (97.2%) | 168 / 172 (97.7%) |
 | lib | 20 / 20 (100%) | 36 / 36 (100%) |
 | top | none to count | none to count |
 
@@ -109,6 +110,7 @@ Unbounded proofs of `make formal`:
 | `dv/formal/stg` | staging page ownership, and a waiting head entry issues a read within 5 cycles | k-induction |
 | `dv/formal/job/hw_job_table.sby` | one record per accepted descriptor, in order, under every abort, and a due record within 6 cycles | PDR |
 | `dv/formal/job/hw_job_rd.sby` | landing slot ownership, beat placement, delivery order and kill handling | k-induction |
+| `dv/formal/job/hw_job_wr.sby` | every write burst inside its job's window, also past the output capacity, no 4 KiB crossing, legal AW fields, AWLEN + 1 beats with WLAST, no half-written burst | k-induction |
 | `dv/formal/inf/hw_inf_copy.sby` | a history write carries the line completed the cycle before | k-induction |
 
 `make mutants` runs every fault of `dv/mutants/mutants.tsv` (these are deliberate test
@@ -167,10 +169,9 @@ of the rest. `make gate` took 154 minutes beside layouts and a CI run, and CI do
 Traces and full reasons are in *Headwater-ORC implementation* (Layout, Gate level),
 *Headwater-ORC microarchitecture* and *Verification plan* (Sign-off).
 
-- `make pnr` fails, because seven of the 19 partitions are not laid out: `stg_oq`, `hdr_unpack`, `dec_merge`, `flt_compact`, `flt_pack`, `job_rd_land` and `job_wr` (time ran out; the last three pass 30,000 cells and need the machine alone).
-- `dec_merge` and `flt_compact` were stopped in detailed routing with 4,083 and 7,540 violations left, to free memory for partitions closer to the end.
-- `job_rd_land` was stopped in detailed routing at 12 GB, because beside another layout it left the machine without memory.
-- `stg_ecc` was laid out before its corrected-word count gained a reset, and not again.
+- `make pnr` fails, because `dec_merge`, `flt_pack` and `job_rd_land` are not laid out (machine time: one detailed route of up to 14 GB at a time on a 24 GiB machine).
+- `dec_merge` and `job_rd_land` were stopped in detailed routing (4,083 violations left at 13.7 GB, and at 12 GB), to free memory for other partitions, and not resumed.
+- `make synth` and `make gate` ran on the RTL before the output writer drops beats past its window, the only RTL change since; `hw_job_wr` alone was synthesized again and meets every budget (+734.1 ps, `make -C syn unit` and `ports`).
 - Netlists are simulated with each cell inlined from its model, because 1.39 million instances of an earlier netlist did not compile in 8 GB.
 - Netlist `m_axi_wlast` and strobe-low bytes are x with no beat offered, because the write FIFO is not reset.
 - Three submodules pass the 40,000-cell partition aim, because their hardest logic lies in smaller modules.
@@ -190,11 +191,12 @@ Traces and full reasons are in *Headwater-ORC implementation* (Layout, Gate leve
 - The hostile-input write check assumes that the windows of jobs in flight do not overlap, and the sweeps keep them apart.
 - A stored chunk in a zlib stream waits one read latency, because the walker reads 32 beats ahead at most.
 - A killed job's pages are freed only when its entries reach the head of the order queue, within the recovery target.
-- The inflate engines' error-report hold is exercised only by the inflate unit bench, because in the top-level runs no error report waited for its grant.
-- The hw_chk line FIFO and burst tracker, hw_hdr transition FIFO, read order FIFOs, read output queue and write address queue never fill in the top-level runs, so their full-side assertions are not exercised.
+- The hw_chk burst tracker, read order FIFOs, read output queue and write address queue never fill (at most 15 of 16, 12 of 16, 1 of 5 and 4 of 8 in `test_fill`), because credits and client limits keep them short, so their full-side assertions are not exercised.
+- The top-level write monitor accepts a beat in the window of any job in flight, so only `test_overflow` checks that each burst lies in its own job's window.
+- The hw_chk unit testbench stops at time 0 with seeds 5, 11, 12 and 16, because Verilator starts the walker's copies of `clk` and `rst_n` at their own random values; CI runs seed 1.
 - Abort-all took 4,507 cycles to idle with 1,500-cycle write responses (`test_stress`), because outstanding bursts must be answered; the 4,000-cycle target is set at 150 cycles.
 - M09 and M17 survive `make mutants`, waived because each changes a reset value that every job reloads.
 - hw_inf's spare ticket-slice register cover is never hit, because tickets go only to idle engines.
 - A killed command behind a live one in hw_dec's command slice waits until the live one is taken, because the slice is in order.
 - Tickets take one more cycle to their engine, and would block the slice if the walker sent one to a busy engine.
-- One `.ci/run` took 2,922 s, past the half-hour aim, on the machine shared with two or three layouts and a gate-level simulation; its time on an idle machine is not measured.
+- One `.ci/run` took 3,206 s, past the half-hour aim, on the machine shared with three layouts; its time on an idle machine is not measured.
