@@ -304,7 +304,7 @@ an unrouted net.
 Results
 ~~~~~~~
 
-Twelve of the 19 partitions are laid out, and their figures are given in *Headwater-ORC*,
+Fourteen of the 19 partitions are laid out, and their figures are given in *Headwater-ORC*,
 section Results. Every one of them has every net routed and no routing violation at the
 end of detailed routing, and meets setup and hold at both corners. Cells and cell area
 include the buffers, hold cells and clock tree that the flow adds. The minutes are the
@@ -324,8 +324,12 @@ gives hw_inf_copy the partition meets hold at +14.9 ps. That layout ran with fou
 beside another layout, a CI run and simulation, and its detailed routing left 7,848,
 2,078, 2,137, 200 and 2 violations after its first five iterations before it converged.
 
-``stg_ecc`` was laid out before the corrected-word count and its slot were given a reset,
-and has not been laid out again. ``hdr_parse`` was laid out again on the present RTL, whose parser resets the first value
+``stg_ecc`` was laid out again on the present RTL, whose corrected-word count and its slot
+are reset. ``stg_oq`` and ``flt_compact`` resumed detailed routing from the global routes
+kept from their earlier, stopped attempts, with the RTL unchanged since. ``stg_oq`` left
+1,407 and 4,449 violations part-way through its first two iterations, ran with seven threads
+beside ``flt_compact`` (four threads, a peak of 8.3 GB) and two placements, and peaked at
+10.4 GB. ``hdr_parse`` was laid out again on the present RTL, whose parser resets the first value
 of a run and its sign, with the settings of the other partitions. Its first layout, with
 port budgets taken from the ideal clock edge, timing-driven global placement and 20%
 utilization given on the command line, had given +232.4 ps of setup slack at the slow
@@ -334,35 +338,32 @@ corner and +27.0 ps of hold.
 Partitions not laid out
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-The time ran out before seven partitions: ``stg_oq``, ``hdr_unpack``, ``dec_merge``,
-``flt_compact``, ``flt_pack``, ``job_rd_land`` and ``job_wr``. The last three pass 30,000
-cells, and a layout of that size needs the machine alone. hw_job has its job table and
-read requester laid out but not its landing buffer and writers. hw_flt has its predicate
-but not its compactor and packer, hw_stg its page manager but not its order queue, hw_hdr
-its parser but not its unpacker, and hw_dec its delta tree and running sum but not its
-patch merge. In the full synthesis every path through these modules meets 3.0 ns at the
-slow corner, on data pins and without the port budget.
+Five partitions are not laid out: ``hdr_unpack``, ``dec_merge``, ``flt_pack``,
+``job_rd_land`` and ``job_wr``. hw_job has its job table and read requester laid out but
+not its landing buffer and writers, hw_flt its predicate and compactor but not its packer,
+hw_hdr its parser but not its unpacker, and hw_dec its delta tree and running sum but not
+its patch merge. In the full synthesis every path through these modules meets 3.0 ns at
+the slow corner, on data pins and without the port budget, and each of them meets its
+port budget in its own unit synthesis (below).
 
-Three of them stopped in detailed routing. ``job_rd_land`` was stopped at 12 GB, because
-beside the ``inf_copy`` layout it left the machine without memory. ``dec_merge`` left
-11,672 violations after its first iteration and 4,083 at 90% of its second, at a peak of
-13.0 GB, and was stopped so that smaller partitions could route. ``flt_compact`` was
-stopped after its first iteration left 7,540 violations, when the machine ran short of
-memory beside two other layouts and a gate-level simulation. Each of their builds holds
-its global route, so that detailed routing can resume from it. ``stg_page`` was stopped
-once in the same way and completed on a later attempt from its global route. ``stg_page``
-and ``hdr_parse`` ran the flow steps of ``make -C syn pnr-<partition>`` with the same
-settings, but with detailed routing started as its own step, so that only one detailed
-route held its memory at a time.
+``job_rd_land`` was stopped in detailed routing at 12 GB, because beside the ``inf_copy``
+layout it left the machine without memory. ``dec_merge`` left 11,672 violations after its
+first iteration and 4,083 at 90% of its second, at a peak of 13.7 GB, and was stopped so
+that smaller partitions could route. Both builds hold their global route, so that detailed
+routing can resume from it. ``hdr_unpack`` left 16,944 violations after the first
+iteration of its detailed route, at 10.5 GB with four threads. ``stg_page``, ``hdr_parse``,
+``stg_oq``, ``flt_compact`` and ``stg_ecc`` ran the flow steps of ``make -C syn
+pnr-<partition>`` with the same settings, but with detailed routing started as its own
+step, so that only one or two detailed routes held their memory at a time.
 
 Before their layout, hw_stg_oq, hw_hdr_unpack, hw_dec_merge (``META_W=146``),
 hw_flt_compact, hw_flt_pack and hw_job_wr were synthesized on their own with
 ``make -C syn unit`` and timed with ``make -C syn ports`` at the slow corner, as were
-hw_hdr_parse and hw_stg_ecc, whose RTL has changed since their layout. Every path meets
-its budget, so no RTL was changed for these layouts. The tightest port path runs from
+hw_hdr_parse and hw_stg_ecc, whose RTL had changed since their first layout. Every path
+meets its budget, so no RTL was changed for these layouts. The tightest port path runs from
 ``win_count`` through the header decode of hw_hdr_parse to ``win_consume`` (+494.7 ps),
 and the tightest register-to-register path ends at the state register of the bitmap
-buffer in hw_job_wr (+1,489.3 ps). The cell area of hw_job_wr includes its 22 fakeregfile
+buffer in hw_job_wr (+1,552.0 ps). The cell area of hw_job_wr includes its 22 fakeregfile
 macros.
 
 .. list-table::
@@ -405,10 +406,10 @@ macros.
      - +826.5
      - ``job_kill`` to ``pk_ready``
    * - ``job_wr``
-     - 33,304
-     - 7,874
-     - +1,489.3
-     - +717.8
+     - 33,462
+     - 7,876
+     - +1,552.0
+     - +734.1
      - ``job_kill`` to ``rec_ready``
    * - ``hdr_parse``
      - 4,933
@@ -424,7 +425,10 @@ macros.
      - the ``ecc_pending_q`` register to ``ecc_slot_busy_next``
 
 Every worst port path except those of ``dec_merge`` and ``stg_ecc`` runs from an input to
-an output through logic, within the 1,200 ps that the two budgets leave.
+an output through logic, within the 1,200 ps that the two budgets leave. The ``job_wr`` row
+is from the present RTL, in which the writer buffer drops beats that lie wholly past the
+output window. That change came after ``make synth`` and ``make gate``, and it is the only
+RTL change since them.
 
 Gate level
 ----------

@@ -134,8 +134,8 @@ slack >= 0 at 3.0 ns is met.
 | total | 1,322,323 | 343 | +681.6 |
 
 Partitions laid out by `make -C syn pnr-<partition>`, the steps of `make pnr`. The target
-of slack >= 0 at 3.0 ns at both corners, with no routing violation, is met in all twelve laid
-out so far, of the 19 in `syn/Makefile`.
+of slack >= 0 at 3.0 ns at both corners, with no routing violation, is met in all fourteen
+laid out so far, of the 19 in `syn/Makefile`.
 
 | Partition | Cells | Cell area (um²) | Die (um²) | WC setup (ps) | WC hold (ps) | BC setup (ps) | BC hold (ps) | Minutes |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- |
@@ -143,7 +143,7 @@ out so far, of the 19 in `syn/Makefile`.
 | `dec_delta0` | 18,499 | 2,005 | 24,210 | +354.3 | +97.8 | +1,264.8 | +49.7 | 37 |
 | `chk_walk` | 9,887 | 1,080 | 2,897 | +511.5 | +85.6 | +887.2 | +38.4 | 20 |
 | `inf_copy` | 18,102 | 15,348 | 38,672 | +440.9 | +59.8 | +863.9 | +14.9 | 164 |
-| `stg_ecc` (RTL before its count reset) | 19,104 | 2,568 | 10,648 | +1,520.0 | +84.3 | +1,806.8 | +36.0 | 24 |
+| `stg_ecc` | 19,176 | 2,575 | 10,678 | +1,364.8 | +87.7 | +1,767.6 | +44.3 | 66 |
 | `flt_sel` | 27,206 | 3,492 | 13,987 | +15.2 | +92.9 | +655.0 | +38.3 | 114 |
 | `inf_decode` | 42,789 | 7,936 | 19,149 | +46.1 | +80.1 | +1,422.4 | +26.2 | 110 |
 | `job_slots` | 12,217 | 1,473 | 5,563 | +972.0 | +82.3 | +1,098.9 | +37.0 | 65 |
@@ -151,6 +151,8 @@ out so far, of the 19 in `syn/Makefile`.
 | `job_config` | 9,037 | 1,205 | 9,961 | +1,565.2 | +99.1 | +1,831.5 | +46.8 | 29 |
 | `dec_run` | 15,264 | 1,851 | 9,597 | +382.8 | +69.8 | +1,295.1 | +46.6 | 42 |
 | `stg_page` | 24,093 | 3,301 | 8,139 | +419.2 | +81.9 | +800.9 | +41.7 | 76 |
+| `stg_oq` | 31,473 | 4,097 | 9,873 | +487.8 | +84.3 | +876.6 | +39.2 | 110 |
+| `flt_compact` | 24,881 | 3,111 | 7,731 | +565.4 | +83.6 | +926.3 | +37.2 | 121 |
 
 Gate-level checks of `make gate` on the netlist above (Icarus, cells inlined from their
 models), and of `make -C dv/gate unit UNIT=<unit>` on one unit's own netlist inside the RTL
@@ -169,7 +171,7 @@ of the rest. `make gate` took 154 minutes beside layouts and a CI run, and CI do
 Traces and full reasons are in *Headwater-ORC implementation* (Layout, Gate level),
 *Headwater-ORC microarchitecture* and *Verification plan* (Sign-off).
 
-- `make pnr` fails, because `dec_merge`, `flt_pack` and `job_rd_land` are not laid out (machine time: one detailed route of up to 14 GB at a time on a 24 GiB machine).
+- `make pnr` fails, because five of the 19 partitions are not laid out: `hdr_unpack`, `dec_merge`, `flt_pack`, `job_rd_land` and `job_wr` (machine time: a detailed route of these sizes takes 10 to 14 GB and one to two hours on the shared 24 GiB machine).
 - `dec_merge` and `job_rd_land` were stopped in detailed routing (4,083 violations left at 13.7 GB, and at 12 GB), to free memory for other partitions, and not resumed.
 - `make synth` and `make gate` ran on the RTL before the output writer drops beats past its window, the only RTL change since; `hw_job_wr` alone was synthesized again and meets every budget (+734.1 ps, `make -C syn unit` and `ports`).
 - Netlists are simulated with each cell inlined from its model, because 1.39 million instances of an earlier netlist did not compile in 8 GB.
