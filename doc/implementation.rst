@@ -36,8 +36,8 @@ RAM wrappers are larger than 4,096 bits: the chunk walker's line FIFO and the st
 output line FIFO.
 
 The design is timed after synthesis at the slow corner on data pins only, because the
-reset net is not buffered before placement. The present RTL gives 1,322,323 cells and 343
-macros, and every one of its 206,745 endpoints meets 3.0 ns. The worst path lies in the
+reset net is not buffered before placement. The RTL before the writer buffer's beat drop
+(the only change since) gives 1,322,323 cells and 343 macros, and every one of its 206,745 endpoints meets 3.0 ns. The worst path lies in the
 inflate decoder's bit window, from ``u_decode/win_q`` through the code-length stage back to
 ``win_q`` (+681.6 ps). The run took 86 minutes with a peak of 7.0 GB, most of it in ABC,
 which maps each of the eight engines' modules on its own.
@@ -351,7 +351,10 @@ layout it left the machine without memory. ``dec_merge`` left 11,672 violations 
 first iteration and 4,083 at 90% of its second, at a peak of 13.7 GB, and was stopped so
 that smaller partitions could route. Both builds hold their global route, so that detailed
 routing can resume from it. ``hdr_unpack`` left 16,944 violations after the first
-iteration of its detailed route, at 10.5 GB with four threads. ``stg_page``, ``hdr_parse``,
+iteration of its detailed route, which took 55 minutes with four threads, and was stopped
+in the second at 11.3 GB, so that ``flt_pack`` and ``job_wr`` could route. Its global route
+is kept as well. The count after the first iteration is twice that of ``stg_oq``, so a
+lower utilization than its 40% is the first thing to try on its next run. ``stg_page``, ``hdr_parse``,
 ``stg_oq``, ``flt_compact`` and ``stg_ecc`` ran the flow steps of ``make -C syn
 pnr-<partition>`` with the same settings, but with detailed routing started as its own
 step, so that only one or two detailed routes held their memory at a time.
@@ -447,7 +450,7 @@ three minutes and 5.2 GB. CI does not run ``make gate``, because CI runs no synt
 Full netlist
 ~~~~~~~~~~~~
 
-The netlist of the present RTL (1,322,323 cells) passes every test of ``make gate``. The
+The netlist of that RTL (1,322,323 cells) passes every test of ``make gate``. The
 run took 154 minutes on the shared 8-core machine beside two or three layouts and
 a CI run, with a peak of 5.2 GB while compiling and 1.5 GB while simulating.
 

@@ -67,7 +67,8 @@ make lint elab test coverage formal mutants
 
 ## Results
 
-Rates are simulated on the present RTL at 150 cycles of read and write-response latency
+Rates are simulated on the RTL before the writer buffer's beat drop, which acts only past
+an output window, at 150 cycles of read and write-response latency
 by `make rate`, and the inflate unit's by `make -C dv/unit/inf rate`.
 
 | Figure | Target | Measured |
@@ -118,7 +119,8 @@ bugs, applied to a copy of `rtl/`): 28 of 30 pass in the last `.ci/run`, and M09
 are the waived survivors. M21 and M27 are proved equivalent and M22 is killed by a
 property proof.
 
-Full design from `make synth` on the present RTL, slow corner, data pins. The target of
+Full design from `make synth` on the RTL before the writer buffer's beat drop, slow corner,
+data pins. The target of
 slack >= 0 at 3.0 ns is met.
 
 | Unit | Cells | Macros | Worst slack (ps) |
@@ -172,7 +174,7 @@ Traces and full reasons are in *Headwater-ORC implementation* (Layout, Gate leve
 *Headwater-ORC microarchitecture* and *Verification plan* (Sign-off).
 
 - `make pnr` fails, because five of the 19 partitions are not laid out: `hdr_unpack`, `dec_merge`, `flt_pack`, `job_rd_land` and `job_wr` (machine time: a detailed route of these sizes takes 10 to 14 GB and one to two hours on the shared 24 GiB machine).
-- `dec_merge` and `job_rd_land` were stopped in detailed routing (4,083 violations left at 13.7 GB, and at 12 GB), to free memory for other partitions, and not resumed.
+- `dec_merge`, `job_rd_land` and `hdr_unpack` were stopped in detailed routing (4,083 violations left at 13.7 GB, at 12 GB, and 16,944 left at 11.3 GB) to free memory for other partitions.
 - `make synth` and `make gate` ran on the RTL before the output writer drops beats past its window, the only RTL change since; `hw_job_wr` alone was synthesized again and meets every budget (+734.1 ps, `make -C syn unit` and `ports`).
 - Netlists are simulated with each cell inlined from its model, because 1.39 million instances of an earlier netlist did not compile in 8 GB.
 - Netlist `m_axi_wlast` and strobe-low bytes are x with no beat offered, because the write FIFO is not reset.
