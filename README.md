@@ -67,8 +67,7 @@ make lint elab test coverage formal mutants
 
 ## Results
 
-Rates are simulated on the RTL before the writer buffer's beat drop, which acts only past
-an output window, at 150 cycles of read and write-response latency
+Rates are simulated on the present RTL at 150 cycles of read and write-response latency
 by `make rate`, and the inflate unit's by `make -C dv/unit/inf rate`.
 
 | Figure | Target | Measured |
