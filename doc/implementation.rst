@@ -352,9 +352,11 @@ first iteration and 4,083 at 90% of its second, at a peak of 13.7 GB, and was st
 that smaller partitions could route. Both builds hold their global route, so that detailed
 routing can resume from it. ``hdr_unpack`` left 16,944 violations after the first
 iteration of its detailed route, which took 55 minutes with four threads, and was stopped
-in the second at 11.3 GB, so that ``flt_pack`` and ``job_wr`` could route. Its global route
-is kept as well. The count after the first iteration is twice that of ``stg_oq``, so a
-lower utilization than its 40% is the first thing to try on its next run. ``stg_page``, ``hdr_parse``,
+in the second at 11.3 GB, so that ``flt_pack`` and ``job_wr`` could route. ``flt_pack``
+was then stopped at 90% of its first iteration with 15,464 violations, at 13.3 GB with seven
+threads, when it and ``job_wr`` left the machine with 2 GB free. Their global
+routes are kept as well. Both counts are about twice that of ``stg_oq`` at the same point,
+so a lower utilization is the first thing to try on their next runs. ``stg_page``, ``hdr_parse``,
 ``stg_oq``, ``flt_compact`` and ``stg_ecc`` ran the flow steps of ``make -C syn
 pnr-<partition>`` with the same settings, but with detailed routing started as its own
 step, so that only one or two detailed routes held their memory at a time.
