@@ -502,7 +502,8 @@ Unit netlists
 ``make -C dv/gate unit UNIT=<module>`` runs the two jobs tests with one unit from the
 netlist of ``make -C syn unit`` and the rest of hw_orc in RTL, which compiles in under a
 minute. Chosen flops can start at 0 or 1, and the unit's nets can be dumped. hw_dec and
-hw_job pass both tests from an all-x start, hw_job also after the job table was divided.
+hw_job pass both tests from an all-x start, hw_job also after the job table was divided and
+again on the present RTL, with the writer buffer's beat drop (158 s and 105 s).
 
 hw_flt, hw_chk and hw_stg first failed from x, each traced to x-pessimism of single cells
 on unreset flops: the compactor's token count, read by the packer's row count through an

@@ -165,7 +165,7 @@ of the rest. `make gate` took 154 minutes beside layouts and a CI run, and CI do
 | `test_gate_jobs`, a codec-none and a zlib job from x, against the model | passed, 2,431 s |
 | `test_gate_four_jobs`, four jobs from x with slow reads | passed, 2,052 s |
 | `test_gate_jobs_known_start`, two jobs with registers at 0 or 1 | passed, 3,982 s |
-| hw_job, hw_chk, hw_stg, hw_hdr, hw_dec and hw_flt netlists, both jobs tests from x | passed |
+| hw_job, hw_chk, hw_stg, hw_hdr, hw_dec and hw_flt netlists, both jobs tests from x | passed, hw_job also on the present RTL |
 
 ## Known issues
 
@@ -175,7 +175,7 @@ Traces and full reasons are in *Headwater-ORC implementation* (Layout, Gate leve
 - `make pnr` fails, because five of the 19 partitions are not laid out: `hdr_unpack`, `dec_merge`, `flt_pack`, `job_rd_land` and `job_wr` (machine time: a detailed route of these sizes takes 10 to 14 GB and one to two hours on the shared 24 GiB machine).
 - `dec_merge`, `job_rd_land`, `hdr_unpack` and `flt_pack` were stopped in detailed routing (4,083 violations left at 13.7 GB, at 12 GB, 16,944 at 11.3 GB and 15,464 at 13.3 GB) to free memory for other partitions.
 - The build folders of `inf_decode`, `chk_walk`, `dec_delta0` and `flt_sel`, laid out on an earlier machine, are gone, so `make -C syn pnr-report` cannot print all partitions in one table until they are laid out again.
-- `make synth` and `make gate` ran on the RTL before the output writer drops beats past its window, the only RTL change since; hw_job was synthesized again on its own and meets 3.0 ns with its port budgets (91,794 cells, +969.0 ps, `make -C syn unit TOP=hw_job`).
+- `make synth` and `make gate` ran on the RTL before the output writer drops beats past its window, the only RTL change since; hw_job was synthesized again on its own, meets 3.0 ns with its port budgets (91,794 cells, +969.0 ps, `make -C syn unit TOP=hw_job`) and its netlist passes both jobs tests from x.
 - Netlists are simulated with each cell inlined from its model, because 1.39 million instances of an earlier netlist did not compile in 8 GB.
 - Netlist `m_axi_wlast` and strobe-low bytes are x with no beat offered, because the write FIFO is not reset.
 - Three submodules pass the 40,000-cell partition aim, because their hardest logic lies in smaller modules.
