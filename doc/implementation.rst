@@ -354,7 +354,10 @@ routing can resume from it. ``hdr_unpack`` left 16,944 violations after the firs
 iteration of its detailed route, which took 55 minutes with four threads, and was stopped
 in the second at 11.3 GB, so that ``flt_pack`` and ``job_wr`` could route. ``flt_pack``
 was then stopped at 90% of its first iteration with 15,464 violations, at 13.3 GB with seven
-threads, when it and ``job_wr`` left the machine with 2 GB free. Their global
+threads, when it and ``job_wr`` left the machine with 2 GB free. ``job_wr``, on the present
+RTL with the writer buffer's beat drop, converged in detailed routing with four threads at a
+peak of 14.8 GB, from 10,101 violations after its first iteration to 1,180 after its second,
+and was still routing when the time ran out. Their global
 routes are kept as well. Both counts are about twice that of ``stg_oq`` at the same point,
 so a lower utilization is the first thing to try on their next runs. ``stg_page``, ``hdr_parse``,
 ``stg_oq``, ``flt_compact`` and ``stg_ecc`` ran the flow steps of ``make -C syn

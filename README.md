@@ -172,7 +172,7 @@ of the rest. `make gate` took 154 minutes beside layouts and a CI run, and CI do
 Traces and full reasons are in *Headwater-ORC implementation* (Layout, Gate level),
 *Headwater-ORC microarchitecture* and *Verification plan* (Sign-off).
 
-- `make pnr` fails, because five of the 19 partitions are not laid out: `hdr_unpack`, `dec_merge`, `flt_pack`, `job_rd_land` and `job_wr` (machine time: a detailed route of these sizes takes 10 to 14 GB and one to two hours on the shared 24 GiB machine).
+- `make pnr` fails, because five of the 19 partitions are not laid out: `hdr_unpack`, `dec_merge`, `flt_pack`, `job_rd_land` and `job_wr` (machine time: a detailed route of these sizes takes 10 to 15 GB and one to two hours on the shared 24 GiB machine; `job_wr` was down to 1,180 violations and still routing when time ran out).
 - `dec_merge`, `job_rd_land`, `hdr_unpack` and `flt_pack` were stopped in detailed routing (4,083 violations left at 13.7 GB, at 12 GB, 16,944 at 11.3 GB and 15,464 at 13.3 GB) to free memory for other partitions.
 - The build folders of `inf_decode`, `chk_walk`, `dec_delta0` and `flt_sel`, laid out on an earlier machine, are gone, so `make -C syn pnr-report` cannot print all partitions in one table until they are laid out again.
 - `make synth` and `make gate` ran on the RTL before the output writer drops beats past its window, the only RTL change since; hw_job was synthesized again on its own, meets 3.0 ns with its port budgets (91,794 cells, +969.0 ps, `make -C syn unit TOP=hw_job`) and its netlist passes both jobs tests from x.
