@@ -304,7 +304,7 @@ an unrouted net.
 Results
 ~~~~~~~
 
-Fourteen of the 19 partitions are laid out, and their figures are given in *Headwater-ORC*,
+Fifteen of the 19 partitions are laid out, and their figures are given in *Headwater-ORC*,
 section Results. Every one of them has every net routed and no routing violation at the
 end of detailed routing, and meets setup and hold at both corners. Cells and cell area
 include the buffers, hold cells and clock tree that the flow adds. The minutes are the
@@ -338,13 +338,13 @@ corner and +27.0 ps of hold.
 Partitions not laid out
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-Five partitions are not laid out: ``hdr_unpack``, ``dec_merge``, ``flt_pack``,
-``job_rd_land`` and ``job_wr``. hw_job has its job table and read requester laid out but
-not its landing buffer and writers, hw_flt its predicate and compactor but not its packer,
-hw_hdr its parser but not its unpacker, and hw_dec its delta tree and running sum but not
-its patch merge. In the full synthesis every path through these modules meets 3.0 ns at
-the slow corner, on data pins and without the port budget, and each of them meets its
-port budget in its own unit synthesis (below).
+Four partitions are not laid out: ``hdr_unpack``, ``dec_merge``, ``flt_pack`` and
+``job_rd_land``. hw_job has its job table, read requester and writers laid out but not its
+landing buffer, hw_flt its predicate and compactor but not its packer, hw_hdr its parser
+but not its unpacker, and hw_dec its delta tree and running sum but not its patch merge.
+In the full synthesis every path through these modules meets 3.0 ns at the slow corner,
+on data pins and without the port budget, and each of them meets its port budget in its
+own unit synthesis (below).
 
 ``job_rd_land`` was stopped in detailed routing at 12 GB, because beside the ``inf_copy``
 layout it left the machine without memory. ``dec_merge`` left 11,672 violations after its
@@ -354,13 +354,14 @@ routing can resume from it. ``hdr_unpack`` left 16,944 violations after the firs
 iteration of its detailed route, which took 55 minutes with four threads, and was stopped
 in the second at 11.3 GB, so that ``flt_pack`` and ``job_wr`` could route. ``flt_pack``
 was then stopped at 90% of its first iteration with 15,464 violations, at 13.3 GB with seven
-threads, when it and ``job_wr`` left the machine with 2 GB free. ``job_wr``, on the present
-RTL with the writer buffer's beat drop, converged in detailed routing with four threads at a
-peak of 14.8 GB, from 10,101 violations after its first iteration to 1,180 after its second,
-and was still routing when the time ran out. Their global
-routes are kept as well. Both counts are about twice that of ``stg_oq`` at the same point,
-so a lower utilization is the first thing to try on their next runs. ``stg_page``, ``hdr_parse``,
-``stg_oq``, ``flt_compact`` and ``stg_ecc`` ran the flow steps of ``make -C syn
+threads, when it and ``job_wr`` left the machine with 2 GB free. Their global routes are
+kept as well. Both counts are about twice that of ``stg_oq`` at the same point, so a lower
+utilization is the first thing to try on their next runs.
+
+``job_wr``, on the present RTL with the writer buffer's beat drop, routed with four threads
+at a peak of 14.8 GB, from 10,101 violations after its first iteration to 1,180, 646 and
+none, and meets timing at both corners. ``stg_page``, ``hdr_parse``, ``stg_oq``,
+``flt_compact``, ``stg_ecc`` and ``job_wr`` ran the flow steps of ``make -C syn
 pnr-<partition>`` with the same settings, but with detailed routing started as its own
 step, so that only one or two detailed routes held their memory at a time.
 

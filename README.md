@@ -135,7 +135,7 @@ slack >= 0 at 3.0 ns is met.
 | total | 1,322,323 | 343 | +681.6 |
 
 Partitions laid out by `make -C syn pnr-<partition>`, the steps of `make pnr`. The target
-of slack >= 0 at 3.0 ns at both corners, with no routing violation, is met in all fourteen
+of slack >= 0 at 3.0 ns at both corners, with no routing violation, is met in all fifteen
 laid out so far, of the 19 in `syn/Makefile`.
 
 | Partition | Cells | Cell area (um²) | Die (um²) | WC setup (ps) | WC hold (ps) | BC setup (ps) | BC hold (ps) | Minutes |
@@ -154,6 +154,7 @@ laid out so far, of the 19 in `syn/Makefile`.
 | `stg_page` | 24,093 | 3,301 | 8,139 | +419.2 | +81.9 | +800.9 | +41.7 | 76 |
 | `stg_oq` | 31,473 | 4,097 | 9,873 | +487.8 | +84.3 | +876.6 | +39.2 | 110 |
 | `flt_compact` | 24,881 | 3,111 | 7,731 | +565.4 | +83.6 | +926.3 | +37.2 | 121 |
+| `job_wr` | 45,592 | 9,105 | 27,898 | +293.5 | +79.8 | +761.9 | +27.0 | 163 |
 
 Gate-level checks of `make gate` on the netlist above (Icarus, cells inlined from their
 models), and of `make -C dv/gate unit UNIT=<unit>` on one unit's own netlist inside the RTL
@@ -172,7 +173,7 @@ of the rest. `make gate` took 154 minutes beside layouts and a CI run, and CI do
 Traces and full reasons are in *Headwater-ORC implementation* (Layout, Gate level),
 *Headwater-ORC microarchitecture* and *Verification plan* (Sign-off).
 
-- `make pnr` fails, because five of the 19 partitions are not laid out: `hdr_unpack`, `dec_merge`, `flt_pack`, `job_rd_land` and `job_wr` (machine time: a detailed route of these sizes takes 10 to 15 GB and one to two hours on the shared 24 GiB machine; `job_wr` was down to 1,180 violations and still routing when time ran out).
+- `make pnr` fails, because four of the 19 partitions are not laid out: `hdr_unpack`, `dec_merge`, `flt_pack` and `job_rd_land` (machine time: a detailed route of these sizes takes 10 to 15 GB and one to two hours on the shared 24 GiB machine).
 - `dec_merge`, `job_rd_land`, `hdr_unpack` and `flt_pack` were stopped in detailed routing (4,083 violations left at 13.7 GB, at 12 GB, 16,944 at 11.3 GB and 15,464 at 13.3 GB) to free memory for other partitions.
 - The build folders of `inf_decode`, `chk_walk`, `dec_delta0` and `flt_sel`, laid out on an earlier machine, are gone, so `make -C syn pnr-report` cannot print all partitions in one table until they are laid out again.
 - `make synth` and `make gate` ran on the RTL before the output writer drops beats past its window, the only RTL change since; hw_job was synthesized again on its own, meets 3.0 ns with its port budgets (91,794 cells, +969.0 ps, `make -C syn unit TOP=hw_job`) and its netlist passes both jobs tests from x.
