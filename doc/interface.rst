@@ -6,7 +6,8 @@ descriptor into the on-chip ring and advances the tail register. The block fetch
 descriptor, reads the stream over its AXI4 manager port, removes the ORC compression
 framing, decodes the RLEv2 runs, packs the values at the job's output width, writes them
 to the output window and finally writes a 64-byte completion record. Up to four jobs are
-in flight. Results and records are produced strictly in submission order.
+in flight. Records are written strictly in submission order. Each writer writes its bursts
+in submission order, and output and bitmap bursts of consecutive jobs may interleave.
 
 Everything in this document is seen at the ports. The block runs on one clock (``clk``,
 333 MHz nominal) with one active-low asynchronous reset (``rst_n``).
@@ -137,8 +138,8 @@ both with OKAY.
    * - 0x02C
      - ``GLOBAL_ERR``
      - RW1C
-     - [0] valid, [7:4] ring index of the failed record write. Writing 1 to bit 0 clears
-       the register.
+     - [0] valid, [7:4] ring index of the last failed record write. Writing 1 to bit 0
+       clears the register.
    * - 0x030
      - ``ECC_COUNT``
      - RO
@@ -368,7 +369,8 @@ base 500, delta base 10, width 6 and packed deltas 40 and 5.
 A patched-base run holds ``count`` unsigned differences at the width. The base is a
 sign-magnitude integer of the stated number of bytes (the top bit is the sign). Each patch
 list entry is ``gap width + patch width`` bits, rounded up to the closest width code, with
-the gap in the high bits. The gap is the distance from the previous patched index (the
+the gap in the high bits. The gap is the entry shifted right by the patch width, padding
+bits included. It is the distance from the previous entry's index, fillers included (the
 first from index 0). An entry with gap 255 and patch 0 is a filler that only advances the
 index. For a patched entry the value at the index is ``(patch << width) | difference`` and
 the output is ``base + value`` modulo 2^64. A patched-base run whose patched indices are
@@ -413,10 +415,10 @@ reads are outstanding. ``ARID`` names the client: 0 the stream, 1 to 8 the infla
 engines, 9 the bitmap-in reader.
 
 Writes are INCR bursts of 1 to 32 beats that never cross a 4 KiB boundary. A burst's data
-is held whole in the block before ``AWVALID`` is asserted, and ``WVALID`` may be asserted
-before or with ``AWVALID``. At most 8 write bursts are outstanding. ``AWID`` is 0 for
-output, 1 for bitmap-out and 2 for records. ``RREADY`` and ``BREADY`` are held high
-except while reset is asserted.
+is held whole in the block before ``AWVALID`` is asserted. Its ``WVALID`` is asserted after
+``AWVALID`` and does not wait for ``AWREADY``. At most 8 write bursts are outstanding.
+``AWID`` is 0 for output, 1 for bitmap-out and 2 for records. ``RREADY`` and ``BREADY``
+are high from the third rising edge of ``clk`` after ``rst_n`` rises.
 
 An ``RRESP`` other than OKAY ends the job that issued the read with ``BUS_READ``. A
 ``BRESP`` other than OKAY on an output or bitmap write ends its job with ``BUS_WRITE``,
@@ -472,19 +474,23 @@ is written only after every output and bitmap write of that job has its B respon
      - 
      - zero
 
+Bits not listed are zero.
+
 For status done, values decoded equals the count, rows selected is the number of selected
 values, output bytes is rows selected times ``w / 8`` and bitmap bytes is
 ``ceil(count / 8)`` when a bitmap is written and 0 otherwise. For status error or aborted
 words 4 to 7 are zero and the output and bitmap windows may hold any mix of old data and
-correct results, never data outside the windows.
+correct results of rows decoded before the error or abort, never data outside the windows.
 
 Errors
 ------
 
-The first error reported for a job ends it. The job's remaining reads are drained and
-discarded, write bursts already started are completed, queued output is dropped, and the
-job's staging pages are freed. Its record is then written with status error. A job that
-ends in error never changes another job's output, bitmap, record or state.
+The first error reported for a job ends it. When a stream holds several faults, the record
+may name any one of them that a unit finds before the job ends, not necessarily the first
+in stream order. The job's remaining reads are drained and discarded, write bursts already
+started are completed, queued output is dropped, and the job's staging pages are freed.
+Its record is then written with status error. A job that ends in error never changes
+another job's output, bitmap, record or state.
 
 Offsets. For errors found in the compressed stream the error stream offset is the byte
 offset in the stream where the fault lies and the decoded offset is 0. For errors found in
@@ -624,16 +630,23 @@ reject follow zlib's raw inflate.
 The stream offset of a Deflate fault is the byte that holds the last bit raw inflate reads
 before it rejects the input. Fields are checked as groups once complete, so 0x22 falls on
 the byte with the last bit of HLIT, HDIST and HCLEN, 0x26 on the byte with the two repeat
-bits of code 16, 0x23, 0x24, 0x25 and 0x28 on the byte with the last code length of their
-set, and 0x2B on the byte with the distance's last extra bit. 0x2C falls on the byte with
-the last bit of the literal or whole match (length, distance and their extra bits) whose
-output passes the limit, or in a stored block on the first data byte past the limit. 0x2D
-falls on the end of the chunk body (header offset + 3 + length), and 0x2E on the byte after
-the one that holds the final block's last bit.
+bits of code 16, 0x23 on the byte with the last code-length code length, and 0x2B on the
+byte with the distance's last extra bit. 0x24, 0x25 and 0x28 fall on the byte with the
+last distance code length, because raw inflate reads both sets of lengths before it checks
+either. 0x2C falls on the byte with the last bit of the literal or whole match (length,
+distance and their extra bits) whose output passes the limit, or in a stored block on the
+first data byte past the limit. 0x2D falls on the end of the chunk body
+(header offset + 3 + length), and 0x2E on the byte after the one that holds the final
+block's last bit.
 
 Two faults of one chunk can fall on the same byte, for example when the byte whose literal
 takes the output past the chunk-size limit also completes a later invalid distance. The
 record then carries that byte's offset, and the block may report the code of either fault.
+
+A varint whose tenth byte has its continuation bit set is reported as ``HDR_VARINT`` or
+``HDR_TRUNCATED`` when the job's data ends there. Where one run breaks several of the
+hw_hdr rules, or is cut short after values that fail hw_dec's checks, any of those codes
+may be reported, with that run's offsets.
 
 When several units report an error for one job in the same cycle, the one listed first
 wins: hw_job, hw_chk, hw_inf, hw_stg, hw_hdr, hw_dec.
@@ -650,22 +663,28 @@ status at once and is retiring from then on.
 An ``ABORT`` write with bit 31 clear names a ring index:
 
 - a job of that index that is active is killed with status aborted;
-- a slot of that index that belongs to the block but has not been fetched is marked, and
-  when its turn comes it is retired without being run, with status aborted;
+- a slot of that index that belongs to the block, has not been fetched and is not yet
+  marked is marked, and when its turn comes it is retired without being run, with status
+  aborted;
 - in every other case (a draining or retiring job, or a slot that belongs to software) the
   abort is ignored, ``ABORT_INFO`` records the index and ``IRQ_STATUS.ABORT_IGNORED`` is
   set.
 
 An ``ABORT`` write with bit 31 set (abort-all) clears ``CTRL.ENABLE``, kills every active
 job with status aborted and marks every slot that belongs to the block and has not been
-fetched. Marked slots are fetched even while ``ENABLE`` is 0, and only their record
-address is used. Draining and retiring jobs finish normally. ``STATUS.ABORTING`` is 1
-from the write until the block is idle, when ``IRQ_STATUS.IDLE`` is set. Slots handed over
-after the abort-all write are not marked and wait for ``ENABLE``.
+fetched. Draining and retiring jobs finish normally. ``STATUS.ABORTING`` is 1 from the
+write until the block is idle, when ``IRQ_STATUS.IDLE`` is set. Abort-all on an idle
+block, or while ``ABORTING`` is 1, is legal, and ``IRQ_STATUS.IDLE`` is set once the block
+is idle. Slots handed over after the abort-all write are not marked and wait for
+``ENABLE``.
+
+Slots marked by either abort are fetched even while ``ENABLE`` is 0, and only their record
+address is used.
 
 Meeting cases:
 
-- An error and an abort for the same job in the same cycle: the error wins.
+- An error and an abort for the same job in the same cycle: the error wins and the abort
+  is not flagged.
 - An error for a job that is already retiring or killed is dropped. A ``BRESP`` error for a
   draining job changes its status to error with ``BUS_WRITE``.
 - An abort against a record write in flight: the job is retiring, so the abort is ignored
@@ -725,8 +744,9 @@ Throughput
        codec none, 150-cycle memory latency
      - at least 0.9 output beats per cycle
    * - short repeats of 3 to 10 values at 8-, 16-, 32- and 64-bit output
-     - at least one run per cycle
-   * - inflate with eight engines busy on 16 KiB chunks at zlib level 6
+     - at least one run per cycle. At 64-bit output a run of *c* values is bound by the
+       write port to min(1, 8 / *c*) runs per cycle.
+   * - inflate with eight engines busy on 16 KiB chunks of any data at zlib level 6
      - at least 6 decoded bytes per cycle
    * - record of a failed job after detection
      - within 4,000 cycles
