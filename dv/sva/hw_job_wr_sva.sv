@@ -299,6 +299,15 @@ module hw_job_wbuf_sva #(
     input wire            release_valid,
     input wire            release_draining,
     input wire            fill_both,
+    input wire            store,
+    input wire            store_draining,
+    input wire            store_queued,
+    input wire            store_released,
+    input wire [HALF_W:0] store_address,
+    input wire            drain_en,
+    input wire            drain_draining,
+    input wire [HALF_W:0] drain_address,
+    input wire            drain_inside,
     input wire            eoj_valid,
     input wire            ovf_valid,
     input wire [     3:0] buf_busy
@@ -328,6 +337,24 @@ module hw_job_wbuf_sva #(
   release_drained :
   assert property (@(posedge clk) disable iff (!rst_n) release_valid |-> release_draining);
 
+  // reads stay inside a draining half's burst
+  drain_owned :
+  assert property (@(posedge clk) disable iff (!rst_n) drain_en |-> drain_draining && drain_inside);
+
+  // a beat goes into a draining half only with its last read, and never over unread data
+  store_after_drain :
+  assert property (@(posedge clk) disable iff (!rst_n) store && store_draining |-> store_released);
+
+  store_not_queued :
+  assert property (@(posedge clk) disable iff (!rst_n) store |-> !store_queued);
+
+  store_not_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    store && drain_en |-> store_address != drain_address);
+
+  store_drain_cover :
+  cover property (@(posedge clk) disable iff (!rst_n) store && store_draining);
+
   // reset values
   hw_reset_sva #(
       .WIDTH(4)
@@ -356,6 +383,15 @@ bind hw_job_wbuf hw_job_wbuf_sva #(
     .release_valid   (release_valid),
     .release_draining(wb_state_q[release_half] == HALF_DRAIN),
     .fill_both       ((wb_state_q[0] == HALF_FILL) && (wb_state_q[1] == HALF_FILL)),
+    .store           (wb_store),
+    .store_draining  (wb_state_q[wb_fill_q] == HALF_DRAIN),
+    .store_queued    (wb_state_q[wb_fill_q] == HALF_QUEUED),
+    .store_released  (release_valid && (release_half == wb_fill_q)),
+    .store_address   ({wb_fill_q, wb_index[HALF_W-1:0]}),
+    .drain_en        (drain_en),
+    .drain_draining  (wb_state_q[drain_half] == HALF_DRAIN),
+    .drain_address   ({drain_half, drain_index}),
+    .drain_inside    ({1'b0, drain_index} < wb_count_q[drain_half]),
     .eoj_valid       (eoj_valid),
     .ovf_valid       (ovf_valid),
     .buf_busy        (buf_busy)

@@ -116,7 +116,15 @@ module hw_job_wbuf #(
   // a partial burst of another job, or one being killed, is settled before the beat is taken
   wire wb_fill_foreign = wb_filling && (wb_fill_slot != in_slot);
   wire wb_fill_killed = wb_filling && job_kill[wb_fill_slot];
-  wire wb_fill_open = (wb_fill_state == HALF_FREE) || wb_filling;
+
+  // A draining half takes the next beat in the cycle of its last read, so the halves keep one
+  // beat a cycle. A one-beat burst reads index 0 in that cycle, the index the beat would
+  // write, so such a half is left to go free first rather than rely on the ram's
+  // read-during-write order.
+  wire wb_fill_multi = (wb_count_q[wb_fill_q] != {{(COUNT_W - 1) {1'b0}}, 1'b1});
+  wire wb_fill_drained = (wb_fill_state == HALF_DRAIN) && wb_fill_multi && release_valid &&
+      (release_half == wb_fill_q);
+  wire wb_fill_open = (wb_fill_state == HALF_FREE) || wb_filling || wb_fill_drained;
   wire wb_live_ok = !wb_fill_foreign && !wb_fill_killed && (in_eoj || wb_fill_open);
 
   assign in_ready = wb_drop || wb_live_ok;
@@ -140,6 +148,7 @@ module hw_job_wbuf #(
   // a beat wholly past the window is counted but never buffered, so no burst leaves the window
   wire wb_spill = (wb_room == {ROOM_W{1'b0}});
   wire wb_store = wb_beat && !wb_spill;
+  wire wb_start = wb_store && !wb_filling;
   wire [COUNT_W-1:0] wb_index = wb_filling ? wb_count_q[wb_fill_q] : {COUNT_W{1'b0}};
   wire wb_half_full = (wb_index == HALF_BEATS - 1);
   wire wb_page_end = (wb_beat_addr[HW_BEAT_W-1:0] == PAGE_LAST);
@@ -246,14 +255,6 @@ module hw_job_wbuf #(
       end
       for (i = 0; i < 2; i = i + 1) begin
         case (wb_state_q[i])
-          HALF_FREE: begin
-            if (wb_store && (wb_fill_q == i[0])) begin
-              wb_state_q[i] <= wb_close_beat ? HALF_QUEUED : HALF_FILL;
-              wb_slot_q[i]  <= in_slot;
-              wb_count_q[i] <= {{(COUNT_W - 1) {1'b0}}, 1'b1};
-              wb_addr_q[i]  <= wb_beat_addr;
-            end
-          end
           HALF_FILL: begin
             if (job_kill[wb_slot_q[i]]) begin
               wb_state_q[i] <= HALF_FREE;
@@ -271,12 +272,22 @@ module hw_job_wbuf #(
               wb_state_q[i] <= HALF_DRAIN;
             end
           end
-          default: begin
+          HALF_DRAIN: begin
             if (release_valid && (release_half == i[0])) begin
               wb_state_q[i] <= HALF_FREE;
             end
           end
+          default: begin
+          end
         endcase
+
+        // first beat of a burst, into a free half or one whose last beat is read now
+        if (wb_start && (wb_fill_q == i[0])) begin
+          wb_state_q[i] <= wb_close_beat ? HALF_QUEUED : HALF_FILL;
+          wb_slot_q[i]  <= in_slot;
+          wb_count_q[i] <= {{(COUNT_W - 1) {1'b0}}, 1'b1};
+          wb_addr_q[i]  <= wb_beat_addr;
+        end
       end
     end
   end

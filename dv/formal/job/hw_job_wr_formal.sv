@@ -35,6 +35,7 @@ module hw_job_wr_formal (
   localparam HALF_FREE = 2'd0;
   localparam HALF_FILL = 2'd1;
   localparam HALF_QUEUED = 2'd2;
+  localparam HALF_DRAIN = 2'd3;
   localparam SRC_OUTPUT = 2'd0;
   localparam SRC_BITMAP = 2'd1;
   localparam SRC_RECORD = 2'd2;
@@ -318,6 +319,20 @@ module hw_job_wr_formal (
   assign take_bytes[BUF_OUTPUT] = u_wr.u_obuf.in_bytes;
   assign take_bytes[BUF_BITMAP] = u_wr.u_bbuf.in_bytes;
 
+  // buffer ram ports, the read half and index as the multiplexer drives them
+  logic [BUFFERS-1:0] store;
+  logic [BUFFERS-1:0] read;
+  logic [BUFFERS-1:0] read_half;
+  logic [BUFFERS-1:0] read_release;
+  logic [COUNT_W-1:0] read_beat[BUFFERS];
+
+  assign store = {u_wr.u_bbuf.wb_store, u_wr.u_obuf.wb_store};
+  assign read = {u_wr.u_bbuf.drain_en, u_wr.u_obuf.drain_en};
+  assign read_half = {u_wr.u_bbuf.drain_half, u_wr.u_obuf.drain_half};
+  assign read_release = {u_wr.u_bbuf.release_valid, u_wr.u_obuf.release_valid};
+  assign read_beat[BUF_OUTPUT] = COUNT_W'(u_wr.u_obuf.drain_index);
+  assign read_beat[BUF_BITMAP] = COUNT_W'(u_wr.u_bbuf.drain_index);
+
   // input slice entries, slot in the low bits and the end-of-job flag above the counts
   localparam OB_EOJ_BIT = HW_SLOT_W + 2 * HW_COUNT_W;
   localparam BB_EOJ_BIT = HW_SLOT_W;
@@ -464,6 +479,50 @@ module hw_job_wr_formal (
               (u_wr.wr_bmo_window_q[s] == bmo_bytes[s]) || (quiet && !open_half));
         end
       end
+
+      // A half drains while the address queue holds its one burst, of the half's count, and
+      // the read index stays inside the burst at the head of the queue.
+      logic [WQ_PTR_W:0] queued_half[2];
+      logic half_drain_ok;
+
+      always_comb begin
+        automatic logic [WQ_PTR_W-1:0] queue_rd = u_wr.u_wmux.u_wq.rd_ptr_q;
+        automatic logic [WQ_PTR_W:0] queue_level = u_wr.u_wmux.u_wq.count_q;
+        automatic logic [8:0] queue_head = u_wr.u_wmux.u_wq.fifo_mem[queue_rd];
+        automatic logic [5:0] queue_index = u_wr.u_wmux.wm_rd_index_q;
+        half_drain_ok = (queue_level <= WQ_DEPTH) &&
+            (u_wr.u_wmux.u_wq.wr_ptr_q == WQ_PTR_W'(queue_rd + queue_level));
+        queued_half[0] = '0;
+        queued_half[1] = '0;
+        for (int i = 0; i < WQ_DEPTH; i++) begin
+          automatic logic [8:0] entry = u_wr.u_wmux.u_wq.fifo_mem[WQ_PTR_W'(queue_rd + i)];
+          if ((i < queue_level) && (entry[8:7] == 2'(b))) begin
+            queued_half[entry[6]] += 1'b1;
+            half_drain_ok &= (entry[5:0] == 6'(half_count[b][entry[6]]));
+          end
+        end
+        for (int h = 0; h < 2; h++) begin
+          half_drain_ok &= (queued_half[h] == (WQ_PTR_W + 1)'(half_state[b][h] == HALF_DRAIN));
+        end
+        half_drain_ok &= (queue_level == '0) ? (queue_index == '0) :
+            ((queue_head[8:7] != 2'(b)) || (queue_index < queue_head[5:0]));
+      end
+
+      l_half_drain :
+      assert property (@(posedge clk) disable iff (!rst_n) half_drain_ok);
+
+      // reads stay inside a draining half, and a beat goes into a draining half only with its
+      // last read and never at the index read
+      a_read_drained :
+      assert property (@(posedge clk) disable iff (!rst_n) !read[b] ||
+          ((half_state[b][read_half[b]] == HALF_DRAIN) && (read_beat[b] < half_count[b][read_half[b]])));
+      a_store_drained :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          !(store[b] && (half_state[b][fill_half[b]] == HALF_DRAIN)) ||
+          (read_release[b] && (read_half[b] == fill_half[b]) && (read_beat[b] != '0)));
+      a_store_unread :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          !store[b] || (half_state[b][fill_half[b]] != HALF_QUEUED));
 
       for (genvar h = 0; h < 2; h++) begin : g_half
         logic [HW_SLOT_W-1:0] slot;
@@ -820,6 +879,9 @@ module hw_job_wr_formal (
   c_beat_dropped :
   cover property (@(posedge clk) disable iff (!rst_n) take_beat[BUF_OUTPUT] && u_wr.u_obuf.wb_spill &&
       (half_state[BUF_OUTPUT][fill_half[BUF_OUTPUT]] == HALF_FILL));
+  c_store_drained :
+  cover property (@(posedge clk) disable iff (!rst_n) store[BUF_OUTPUT] &&
+      (half_state[BUF_OUTPUT][fill_half[BUF_OUTPUT]] == HALF_DRAIN));
   c_killed_burst :
   cover property (@(posedge clk) disable iff (!rst_n) w_fire && (w_beat_q != '0) && (job_kill != '0));
   logic [HW_SLOTS-1:0] restarted_q;
