@@ -254,11 +254,17 @@ endmodule
 module hw_hdr_cover (
     input wire       clk,
     input wire       rst_n,
-    input wire [1:0] half_written_q
+    input wire [1:0] half_written_q,
+    input wire       alloc_take,
+    input wire       alloc_half,
+    input wire [1:0] half_release
 );
 
   cover_run_buffer_both_halves :
   cover property (@(posedge clk) disable iff (!rst_n) half_written_q == 2'b11);
+
+  cover_half_taken_on_release :
+  cover property (@(posedge clk) disable iff (!rst_n) alloc_take && half_release[alloc_half]);
 
 endmodule
 
@@ -276,7 +282,10 @@ bind hw_hdr_parse hw_hdr_parse_cover u_cover (
 bind hw_hdr hw_hdr_cover u_cover (
     .clk           (clk),
     .rst_n         (rst_n),
-    .half_written_q(half_written_q)
+    .half_written_q(half_written_q),
+    .alloc_take    (alloc_take),
+    .alloc_half    (alloc_half),
+    .half_release  (half_release)
 );
 
 bind hw_hdr hw_error_cover u_error_cover (

@@ -16,8 +16,12 @@ module hw_hdr_sva (
     input wire        rc_eoj,
     input wire [31:0] rc_soff,
     input wire [39:0] rc_doff,
+    input wire        rb_rd_en,
+    input wire        rb_rd_half,
     input wire        rb_release,
     input wire        rb_release_half,
+    input wire [15:0] wr_en,
+    input wire [95:0] wr_addr,
     input wire        hdr_err_valid,
     input wire [ 7:0] hdr_err_code,
 
@@ -95,8 +99,16 @@ module hw_hdr_sva (
   assert property (@(posedge clk) disable iff (!rst_n) cmd_count <= SVA_CMD_DEPTH);
 
   // buffer halves
+  // a half may be taken again in the cycle of its release
   a_alloc_free :
-  assert property (@(posedge clk) disable iff (!rst_n) alloc_take |-> !half_owned_q[alloc_half]);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    alloc_take |-> !half_owned_q[alloc_half] ||
+      (rb_release && (rb_release_half == alloc_half) && half_issued_q[alloc_half]));
+
+  // the unpacker never writes the half that hw_dec reads in the same cycle
+  a_read_write_apart :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rb_rd_en && (|wr_en) |-> (wr_addr[5] != rb_rd_half));
 
   a_written_owned :
   assert property (@(posedge clk) disable iff (!rst_n) wr_ending |-> half_owned_q[wr_ending_half]);

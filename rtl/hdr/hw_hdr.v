@@ -418,8 +418,17 @@ module hw_hdr (
     end
   end
 
-  assign alloc_ok   = ~&half_owned_q;
-  assign alloc_half = half_owned_q[half_next_q] ? !half_next_q : half_next_q;
+  // A half is handed out again in the cycle of its release, which is the cycle of its last
+  // read, so that two halves keep a run per parse period. The first write of the new run
+  // lands two cycles later, behind the unpacker.
+  wire [HALVES-1:0] half_release = {
+    rb_release && rb_release_half && half_issued_q[1],
+    rb_release && !rb_release_half && half_issued_q[0]
+  };
+  wire [HALVES-1:0] half_free = ~half_owned_q | half_release;
+
+  assign alloc_ok   = |half_free;
+  assign alloc_half = half_free[half_next_q] ? half_next_q : !half_next_q;
 
   integer h;
 
@@ -447,7 +456,7 @@ module hw_hdr (
           if (rc_take && rc_uses_half && (rc_half == h[0])) begin
             half_issued_q[h] <= 1'b1;
           end
-          if (rb_release && (rb_release_half == h[0]) && half_issued_q[h]) begin
+          if (half_release[h]) begin
             half_owned_q[h] <= 1'b0;
           end
         end

@@ -95,12 +95,16 @@ def make_job(rng, slot, signed, runs, style="zlib", beat_max=64, cut=None, full=
 
 
 class Harness:
-    def __init__(self, dut, rng, ready=0.7, valid=0.8, release_max=4):
+    def __init__(self, dut, rng, ready=0.7, valid=0.8, release_max=4, overlap=False):
         self.dut = dut
         self.rng = rng
         self.ready = ready
         self.valid = valid
         self.release_max = release_max
+        # like hw_dec, take the next command while the current half is read, read its first
+        # group two cycles after the command, and return each half with its last read
+        self.overlap = overlap
+        self.read_delay = 2 if overlap else 1
         self.cycle = 0
         self.kill = 0
         self.kill_clear = 0
@@ -203,18 +207,18 @@ class Harness:
         dut.rc_ready.value = int(not self.reader_busy and rng.random() < self.ready)
         dut.rb_rd_en.value = 0
         dut.rb_release.value = 0
-        if self.reads:
-            half, group, check = self.reads.pop(0)
+        if self.reads and self.reads[0][4] <= self.cycle:
+            half, group, check, last, _ = self.reads.pop(0)
             dut.rb_rd_en.value = 1
             dut.rb_rd_half.value = half
             dut.rb_rd_group.value = group
             self.read_check = check
-            if not self.reads:
+            if last:
                 self.release_wait = rng.randint(0, self.release_max)
                 self.release_half = half
         else:
             self.read_check = None
-        if self.release_wait is not None and not self.reads:
+        if self.release_wait is not None:
             if self.release_wait == 0:
                 dut.rb_release.value = 1
                 dut.rb_release_half.value = self.release_half
@@ -327,8 +331,9 @@ class Harness:
             if run.buffered:
                 half = int(dut.rc_half.value)
                 groups = (run.length + 15) // 16
-                self.reads = [(half, g, (job, run, g)) for g in range(groups)]
-                self.reader_busy = True
+                start = self.cycle + self.read_delay
+                self.reads += [(half, g, (job, run, g), g == groups - 1, start) for g in range(groups)]
+                self.reader_busy = not self.overlap
                 self.reader_job = job
         job.received.append(run)
         job.accepts.append(self.cycle)
@@ -345,7 +350,8 @@ class Harness:
             self.sample(last_check)
             last_check = check
             self.cycle += 1
-            if all(job.done for job in self.jobs) and not self.queue and self.beat is None:
+            if (all(job.done for job in self.jobs) and not self.queue and self.beat is None
+                    and not self.reads and self.release_wait is None):
                 break
             assert self.cycle < max_cycles, "time-out"
         for _ in range(4):
@@ -503,6 +509,25 @@ async def test_throughput(dut):
     per_repeat = (job3.accepts[-2] - job3.accepts[0]) / (len(job3.accepts) - 2)
     dut._log.info("short repeat: %.3f cycles per run", per_repeat)
     assert per_repeat <= 1.1, f"short repeat: {per_repeat:.2f} cycles per run"
+
+
+@cocotb.test()
+async def test_half_handoff(dut):
+    """Runs back to back with the reader one run behind: a half is taken again as it is released."""
+    rng = random.Random(SEED + 7)
+    h = Harness(dut, rng, ready=1.0, valid=1.0, release_max=0, overlap=True)
+    await h.reset()
+    runs = 24
+    job = make_job(rng, 0, False, [rl.direct(rng, False, code=27, count=512)
+                                   for _ in range(runs)], style="none", full=True)
+    h.add(job)
+    mixed = [rl.direct(rng, False, code=rng.choice([7, 15, 27]), count=rng.choice([1, 16, 17, 200, 512]))
+             for _ in range(40)]
+    h.add(make_job(rng, 1, False, mixed, style="none", full=True))
+    await h.run()
+    per_run = (job.accepts[-2] - job.accepts[1]) / (runs - 2)
+    dut._log.info("direct 512 x 32-bit, reader one run behind: %.2f cycles per run", per_run)
+    assert per_run <= 33.0, f"direct: {per_run:.2f} cycles per run"
 
 
 def patched_case(rng, width, base, count, patch_width, gap_width, indices, base_bytes=None,
