@@ -130,28 +130,49 @@ in hw_dec, and each tree level was run with its ``LEVEL``.
 Port budgets
 ------------
 
-Every port of a partition or unit synthesis carries the interface budget of
-``syn/constraint.sdc``:
+Every join between two partitions is given one arrival time, set in ``syn/constraint.sdc``.
+The driver's output must arrive by then and the receiver's input assumes it, so the two
+budgets add up to the 3,000 ps period and every join composes at the slow corner. At the
+fast corner every output must arrive no earlier than 20 ps, which is the credit every input
+takes for hold. A flop's clock-to-output delay at the BC corner is above 30 ps, so an output
+that comes straight from a flop meets it without hold cells.
 
 .. list-table::
    :header-rows: 1
 
-   * - Ports
-     - Maximum delay (ps)
-     - Minimum delay (ps)
-   * - inputs
-     - 900
-     - 100
-   * - outputs
-     - 900
-     - 0
+   * - Join
+     - Input delay (ps)
+     - Output delay (ps)
+   * - ordinary, maximum
+     - 1,500
+     - 1,500
+   * - early, maximum
+     - 600
+     - 2,400
+   * - every join, minimum
+     - 20
+     - -20
 
-The budget is taken from the clock as it arrives at the partition's registers, with the
-clock pin of one register as the reference. A port is therefore timed as if a flop of a
-neighbouring partition on the same balanced clock tree drove or took it. Before the clock
-tree is built that arrival is zero. ``make -C syn ports TOP=<module>`` reports the port
-paths of a unit synthesis against the budget at the slow corner, and its worst
-register-to-register paths.
+The early joins are ``job_kill``, which comes straight from the kill register of
+``hw_job_slots`` into every partition, and the joins that the chunk walker (``hw_chk_walk``)
+passes to its outputs within the same cycle: ``bt_valid`` and ``bt_tag`` from ``hw_chk_rd``,
+``pk_credit_ok`` and ``pk_rot_busy`` from ``hw_chk_pack``, and ``inf_idle`` from a register
+in the top file of hw_inf. ``rq_discard`` is early as well, because ``hw_chk_rd`` passes it to
+``rd_data_ready``. The six walker outputs that are logic on these inputs (``bt_pop``,
+``fr_valid``, ``rq_start``, ``rq_flush``, ``rq_redirect`` and ``pk_close``) are ordinary
+joins. ``job_kill_next`` is an ordinary join with logic on both sides.
+
+Any other path from an input to an output of a partition has no share of the period left. In
+the partition's own run it is held to 1,000 ps between its ports, and the whole chain is
+timed in the full-design synthesis, where the joined netlist has no port budget. That check
+is made before layout only.
+
+Every input is driven by a ``BUFx2_ASAP7_75t_R`` and every output carries 5 fF. The budgets
+are taken from the clock as it arrives at the partition's registers, with the clock pin of
+one register as the reference, so a port is timed as if a flop of a neighbouring partition
+on the same balanced clock tree drove or took it. Before the clock tree is built that arrival
+is zero. ``make -C syn ports TOP=<module>`` reports the port paths of a unit synthesis
+against the budget at the slow corner, and its worst register-to-register paths.
 
 Partitions
 ----------
@@ -260,12 +281,7 @@ units. The job table was divided into ``hw_job_config`` and ``hw_job_slots``, wh
 exchange only the allocated slot and the codec flag, both from flops. The chunk walker
 was taken out of hw_chk as a partition, and six of its outputs (``bt_pop``, ``fr_valid``,
 ``rq_start``, ``rq_flush``, ``rq_redirect``, ``pk_close``) are logic on its inputs, as they
-were inside hw_chk. They stay inside hw_chk, and in the walker's layout they are
-port-to-port paths that meet both budgets.
-
-One further path is timed only in part. The job table announces each kill one cycle ahead
-on ``job_kill_next``, which reaches the read streamer's output register through logic. The
-path lies inside hw_job and has been timed only from each module's own ports.
+were inside hw_chk. Their inputs are early joins (see Port budgets).
 
 Layout
 ------
