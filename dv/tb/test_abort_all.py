@@ -1,3 +1,5 @@
+import os
+
 import cocotb
 from cocotb.triggers import ClockCycles, Event, RisingEdge
 from orcmodel import chunks
@@ -9,6 +11,7 @@ from orc_stim import auto_stream, direct_stream, mixed_stream
 
 ENGINES = 8
 TARGET_CYCLES = 4000
+TARGET_LATENCY = 150
 
 
 async def first_cycle(dut, condition):
@@ -324,3 +327,91 @@ async def test_recovery_rate(dut):
         await env.enable(False)
     print(f"RATE recovery {worst} cycles (target {TARGET_CYCLES})", flush=True)
     assert worst <= TARGET_CYCLES, f"the failed job's record came {worst} cycles after the error"
+
+
+class WritePeaks:
+    # write bursts and records still without a B response, at their peak since the last clear
+    def __init__(self, env):
+        self.env = env
+        self.output_seen = Event()
+        self.clear()
+        env.mem.write_observers.append(self.on_write)
+
+    def clear(self):
+        self.writes = 0
+        self.records = 0
+        self.first_record = None
+
+    def on_write(self, burst, beats):
+        env = self.env
+        self.writes = max(self.writes, env.mem.writes_outstanding + 1)
+        if burst.ident == WID_OUTPUT:
+            self.output_seen.set()
+        if burst.ident == WID_RECORD:
+            self.records = max(self.records, len(env.records) - env.records_answered)
+            if self.first_record is None:
+                self.first_record = cycle_now()
+
+
+async def full_ring_trial(env, peaks, write_latency, delay, label):
+    dut = env.dut
+    env.mem.set_latency(read=TARGET_LATENCY, write=write_latency, read_jitter=0, write_jitter=0)
+    env.mem.set_stall(ar=0, r=0, aw=0, w=0, b=0)
+    jobs = big_jobs(env, 4, values=32000, label=f"{label} running")
+    jobs += big_jobs(env, orc.RING_SLOTS - 1 - len(jobs), values=200, label=f"{label} queued")
+    peaks.output_seen.clear()
+    await env.submit_all(jobs)
+    await env.watch(peaks.output_seen.wait(), 20000, f"the first output write ({label})")
+    await ClockCycles(dut.clk, delay)
+
+    abort = AbortAll(env)
+    waiting = await abort.fire(reading_jobs(env))
+    peaks.clear()
+    assert len(waiting) == len(jobs), f"{len(jobs) - len(waiting)} jobs had their record before abort-all ({label})"
+    assert env.mem.writes_outstanding, f"no write outstanding at abort-all ({label})"
+    cycles = await abort.settle(waiting, label)
+    assert len(env.records) == len(env.submitted), f"{len(env.records)} records for {len(env.submitted)} jobs"
+    assert await env.read(orc.RING_DONE) == env.tail
+    dut._log.info("%s: records began %d cycles after abort-all, at most %d records and %d writes outstanding",
+                  label, peaks.first_record - abort.start, peaks.records, peaks.writes)
+
+    await env.enable()
+    data, values = direct_stream(env.rng, 3000, 64)
+    follower = env.job(data, len(values), label=f"{label} follower")
+    await env.run(follower)
+    assert follower.expected.status == orc.STATUS_DONE
+    assert len(env.records) == len(env.submitted), f"{len(env.records)} records for {len(env.submitted)} jobs"
+    return cycles
+
+
+# ABORT_ALL_LATENCIES (write-response latencies, comma-separated) and ABORT_ALL_TRIALS set up a sweep
+@cocotb.test(timeout_time=200, timeout_unit="ms")
+async def test_abort_all_full_ring_rate(dut):
+    env = await orc.make_env(dut, "test_abort_all_full_ring_rate", irq=orc.IRQ_IDLE)
+    latencies = [int(item) for item in os.environ.get("ABORT_ALL_LATENCIES", f"{TARGET_LATENCY},1500").split(",")]
+    trials = int(os.environ.get("ABORT_ALL_TRIALS", "9"))
+    assert trials > 0 and latencies, "no abort-all trial to run"
+    peaks = WritePeaks(env)
+    worst = {}
+    for latency in latencies:
+        figures = []
+        for trial in range(trials):
+            delay = trial * 3000 // trials + env.rng.randrange(300)
+            label = f"{latency}-cycle writes, abort {delay} cycles after the first output"
+            figures.append(await full_ring_trial(env, peaks, latency, delay, label))
+        worst[latency] = max(figures)
+        print(f"RATE abort-all idle, full ring, {latency}-cycle write responses {worst[latency]} cycles, "
+              f"worst of {trials} from {min(figures)} (target {TARGET_CYCLES} at {TARGET_LATENCY})", flush=True)
+
+    # the crossing is the last latency of the sweep before the first miss
+    reached = 0
+    for latency in sorted(worst):
+        if worst[latency] > TARGET_CYCLES:
+            break
+        reached = latency
+    if len(worst) > 2:
+        print(f"RATE abort-all idle, full ring, target met up to {reached}-cycle write responses "
+              f"of {sorted(worst)}", flush=True)
+    if TARGET_LATENCY in worst:
+        assert worst[TARGET_LATENCY] <= TARGET_CYCLES, \
+            f"abort-all on a full ring took {worst[TARGET_LATENCY]} cycles to idle"
