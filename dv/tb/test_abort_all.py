@@ -384,11 +384,12 @@ async def full_ring_trial(env, peaks, write_latency, delay, label):
     return cycles
 
 
-# ABORT_ALL_LATENCIES (write-response latencies, comma-separated) and ABORT_ALL_TRIALS set up a sweep
+# ABORT_ALL_LATENCIES (write-response latencies, comma-separated) and ABORT_ALL_TRIALS set up a sweep.
+# The regression runs the target latency alone, and make rate adds 1,500 cycles.
 @cocotb.test(timeout_time=200, timeout_unit="ms")
 async def test_abort_all_full_ring_rate(dut):
     env = await orc.make_env(dut, "test_abort_all_full_ring_rate", irq=orc.IRQ_IDLE)
-    latencies = [int(item) for item in os.environ.get("ABORT_ALL_LATENCIES", f"{TARGET_LATENCY},1500").split(",")]
+    latencies = [int(item) for item in os.environ.get("ABORT_ALL_LATENCIES", str(TARGET_LATENCY)).split(",")]
     trials = int(os.environ.get("ABORT_ALL_TRIALS", "9"))
     assert trials > 0 and latencies, "no abort-all trial to run"
     peaks = WritePeaks(env)
