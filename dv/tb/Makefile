@@ -18,8 +18,9 @@ RTL_COVERAGE ?= 1
 TEST_MODULES ?= test_build test_regs test_stream test_values test_patched test_filter test_output test_jobs \
   test_abort test_random test_patched_base test_filter_modes test_inflate test_ecc test_abort_all test_hostile \
   test_coverage test_backpressure test_edges test_windows test_rle_limits test_corrupt \
-  test_stress test_select test_fill test_deflate_rules test_orc_files test_regs_edges test_overflow
-RATE_MODULE = test_rate
+  test_stress test_select test_fill test_deflate_rules test_orc_files test_regs_edges test_overflow \
+  test_write_rate
+RATE_MODULES = test_rate test_write_rate
 
 # module.test for every cocotb test found in the modules
 list_tests = $(foreach m,$(1),$(addprefix $(m).,$(shell sed -n 's/^async def \(test_[a-z0-9_]*\).*/\1/p' $(TB_DIR)/$(m).py)))
@@ -85,7 +86,7 @@ NOINF_TESTS := $(call list_tests,test_build) test_stream.test_doc_chunk_headers 
   test_random.test_random_zlib test_abort.test_reset_mid_traffic
 NONE_TESTS := $(call list_tests,test_build) test_stream.test_doc_chunk_headers test_random.test_random_plain \
   test_abort.test_reset_mid_traffic
-RATE_TESTS := $(call list_tests,$(RATE_MODULE)) test_abort_all.test_abort_all_idle_rate \
+RATE_TESTS := $(call list_tests,$(RATE_MODULES)) test_abort_all.test_abort_all_idle_rate \
   test_abort_all.test_recovery_rate
 SUB = $(MAKE) --no-print-directory -f $(TB_DIR)/Makefile ORC_SIM=1 BUILD_DIR=$(BUILD_DIR) RTL_DIR=$(RTL_DIR) \
   RTL_COVERAGE=$(RTL_COVERAGE)

@@ -1,6 +1,8 @@
 import bisect
 import itertools
 import random
+from dataclasses import dataclass
+from fractions import Fraction
 
 import cocotb
 from cocotb.triggers import ClockCycles, RisingEdge
@@ -8,14 +10,14 @@ from orcmodel import Mode, Op, chunks, rlev2
 
 import orc_env as orc
 from orc_env import CODEC_ZLIB, WID_OUTPUT
-from orc_mem import cycle_now
+from orc_mem import BEAT_BYTES, PAGE_BYTES, cycle_now
 from orc_stim import column_stream
 
 RUNS = 64
 RUN_VALUES = 512
 REPEAT_RUNS = 8192
-REPEAT_TARGET = 1.0
-TARGET_BEATS = 0.90
+REPEAT_TARGET = Fraction(1)
+TARGET_BEATS = Fraction("0.90")
 INFLATE_JOBS = 4
 INFLATE_CHUNKS = 8
 CHUNK_BYTES = 16 * 1024
@@ -23,16 +25,25 @@ ENGINES = 8
 TARGET_INFLATE = 6.0
 
 
-async def measure(dut, name, stream, count, width, **fields):
+@dataclass
+class Measured:
+    job: orc.Job
+    output: list
+    bursts: list
+
+
+async def measure(dut, name, stream, count, width, page_aligned=False, **fields):
     env = await orc.make_env(dut, name, enable=False)
     env.mem.set_latency(read=150, write=150)
-    if fields.get("mode") and not (env.flt_enable and orc.FILTER_BUILT):
-        return None, None
+    assert not fields.get("mode") or (env.flt_enable and orc.FILTER_BUILT), f"{name} not run: no filter in this build"
+    if page_aligned:
+        fields["out_addr"] = env.allocate(count * width // 8 + BEAT_BYTES, align=PAGE_BYTES)
     job = env.job(stream, count, width=width, label=name, **fields)
     await env.submit(job)
 
     beat_cycles = []
     burst_ids = []
+    held = []
 
     def on_beat(burst, address, strobe):
         burst_ids.append(burst)
@@ -42,6 +53,8 @@ async def measure(dut, name, stream, count, width, **fields):
             await RisingEdge(dut.clk)
             if dut.m_axi_wvalid.value == 1 and dut.m_axi_wready.value == 1:
                 beat_cycles.append(cycle_now())
+            if not (dut.m_axi_arready.value == 1 and dut.m_axi_awready.value == 1 and dut.m_axi_wready.value == 1):
+                held.append(cycle_now())
 
     env.mem.w_beat_observers.append(on_beat)
     sampler = cocotb.start_soon(sample())
@@ -50,6 +63,7 @@ async def measure(dut, name, stream, count, width, **fields):
     await ClockCycles(dut.clk, 2)
     sampler.cancel()
     env.check(job)
+    assert not held, f"cannot measure: ARREADY, AWREADY or WREADY low in {len(held)} cycles from cycle {held[0]}"
 
     # W beats follow AW order, so the burst ids seen by the memory line up with the handshakes
     assert len(beat_cycles) == len(burst_ids), \
@@ -61,12 +75,18 @@ async def measure(dut, name, stream, count, width, **fields):
             bursts.append((cycle, burst))
     if len(bursts) < 3:
         raise AssertionError(f"cannot measure: {len(bursts)} output bursts")
-    return output, bursts
+    return Measured(job, output, bursts)
 
 
-def report(kind, width, value, unit, target, note="", tail=""):
-    line = f"RATE {kind} w{width} {value:.3f} {unit} (target {target:.{3 if note else 2}f}{note}){tail}"
-    print(line, flush=True)
+def report(kind, width, rate, unit, target, label="target", tail=""):
+    # a target of None marks a figure that is reported beside the targets and not held to one
+    if target is None:
+        verdict = "reported"
+    else:
+        verdict = f"{label} {float(target):.4f}, {'met' if rate >= target else 'missed'}"
+    print(f"RATE {kind} w{width} {float(rate):.4f} {unit} ({verdict}){tail}", flush=True)
+    if target is not None:
+        assert rate >= target, f"{kind} at {width}-bit output: {float(rate):.4f} {unit}, below {float(target):.4f}"
 
 
 def direct_runs(rng, width):
@@ -108,13 +128,14 @@ async def beats_case(dut, kind, width):
     rng = random.Random(f"{kind}{width}")
     stream, count = MAKERS[kind](rng, width)
     fields = {}
+    target = TARGET_BEATS
     if kind == "predicate":
         fields = dict(mode=1, op_a=3, bound_a=0, op_b=1, bound_b=(1 << 64) - 1)
-    output, _ = await measure(dut, f"rate_{kind}_w{width}", stream, count, width, **fields)
-    if output is None:
-        print(f"RATE {kind} w{width} not run (the filter is not in this build)", flush=True)
-        return
-    report(kind, width, (len(output) - 1) / (output[-1][0] - output[0][0]), "beats/cycle", TARGET_BEATS)
+        target = None
+    measured = await measure(dut, f"rate_{kind}_w{width}", stream, count, width, **fields)
+    output = measured.output
+    rate = Fraction(len(output) - 1, output[-1][0] - output[0][0])
+    report(kind, width, rate, "beats/cycle", target)
 
 
 @cocotb.test(timeout_time=20, timeout_unit="ms")
@@ -164,27 +185,30 @@ async def repeat_case(dut, width, half=False):
         limit = half_bound(values, counts)
         fields = dict(mode=Mode.PRED, op_a=Op.LT, bound_a=limit, op_b=Op.LE, bound_b=(1 << 64) - 1)
         kept = [count if value < limit else 0 for value, count in zip(values, counts)]
-    output, bursts = await measure(dut, f"rate_{kind}_w{width}", bytes(encoder.data), total, width, **fields)
-    if output is None:
-        print(f"RATE {kind} w{width} not run (the filter is not in this build)", flush=True)
-        return
+    measured = await measure(dut, f"rate_{kind}_w{width}", bytes(encoder.data), total, width, **fields)
+    bursts = measured.bursts
 
     # a burst goes out once the run that completes its data is decoded, and that run can end past
     # the burst, so the window counts the runs after the one completing the first burst up to the
     # one completing the last full burst rather than the runs ending inside those bursts
-    per_beat = 64 // (width // 8)
+    per_beat = BEAT_BYTES // (width // 8)
     first_values = per_beat * bursts[0][1].beats
     last_values = per_beat * sum(burst.beats for _, burst in bursts[:-1])
     ends = list(itertools.accumulate(kept))
-    runs = bisect.bisect_left(ends, last_values) - bisect.bisect_left(ends, first_values)
+    first_run = bisect.bisect_left(ends, first_values)
+    last_run = bisect.bisect_left(ends, last_values)
+    runs = last_run - first_run
     cycles = bursts[-2][0] - bursts[0][0]
+    rate = Fraction(runs, cycles)
 
-    rate = runs / cycles
-    note = ", met" if rate >= REPEAT_TARGET else ", missed"
-    tail = f", {runs} runs in {cycles} cycles"
+    # the write port carries 64 bytes a cycle, so runs that average more than eight 64-bit values
+    # cannot go out at one a cycle
+    run_bytes = sum(kept[first_run + 1:last_run + 1]) * width // 8
+    bound = min(REPEAT_TARGET, Fraction(BEAT_BYTES * runs, run_bytes))
+    tail = f", {runs} runs in {cycles} cycles, {run_bytes / runs:.1f} bytes a run"
     if half:
         tail += f", {sum(kept)} of {total} rows selected"
-    report(kind, width, rate, "runs/cycle", REPEAT_TARGET, note, tail)
+    report(kind, width, rate, "runs/cycle", None if half else bound, "port bound" if width == 64 else "target", tail)
 
 
 @cocotb.test(timeout_time=20, timeout_unit="ms")
