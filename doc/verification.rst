@@ -283,7 +283,8 @@ Make targets
    * - ``make test``
      - model self-tests, unit testbenches, top-level regression
    * - ``make rate``
-     - decoder and inflate throughput under the target conditions, one line per figure
+     - decoder, writer and inflate throughput under the target conditions, one line per
+       figure, failing on a figure below its target
    * - ``make formal``
      - SymbiYosys proofs at small sizes: staging page ownership, the job table
        (``hw_job_config`` and ``hw_job_slots`` together) and ring, the read streamer's
@@ -654,6 +655,9 @@ Test plan
        low or the B responses held back for 2,500 cycles, and with aborts of an overflowing job (every
        five cycles), of the job after it and abort-all across the stretch where the overflow is found,
        which must give both aborted and ``OUT_OVERFLOW`` records for the overflowing job.
+   * - Write rate (``test_write_rate``)
+     - 72,000 values in short repeats of eight and of ten values at 64-bit output, which the
+       output writer must send at one beat per cycle (see Rate runs)
    * - Later releases
      - patched base with fillers, non-increasing patch indices and 35- to 40-bit patch
        entries at 32-bit output; the filter modes with operators at the bounds, chained
@@ -1028,20 +1032,79 @@ Rate runs
 ~~~~~~~~~
 
 ``make rate`` runs the main build without coverage, with the memory model at 150 cycles of
-read latency and 150 cycles of write-response latency. Cycle counts come from the
-simulation.
+read latency and 150 cycles of write-response latency, and with ``ARREADY``, ``AWREADY`` and
+``WREADY`` held high. A case fails when a ready was low, when its record or output differs
+from the model, or when its figure is below its target. Cycle counts come from the
+simulation. The predicate figures, of direct runs with every row selected and of
+short repeats with half of them selected, have no target and are only reported.
 
 Runs share write beats, so a short repeat of *c* 64-bit values takes 8\ *c* of the 64 bytes
-that the write port carries per cycle. The counts of 3 to 10 in the rate stream average
-52 bytes per run, within one run per cycle. The packer takes a token while fewer than two
-beats wait in its accumulator, so a run of nine or ten values does not hold back the next.
+that the write port carries per cycle, and runs of more than eight 64-bit values cannot leave
+at one per cycle. The short repeats at 64-bit output are therefore held to the port bound
+min(1, 8\ *N* / *S*), where *N* is the number of runs counted and *S* their number of
+values, and those at 8, 16 and 32 bits to one run per cycle. The counts of 3 to 10 in the
+rate stream average 52 bytes per run, so the bound at 64 bits is also one run per cycle.
+The packer takes a token while fewer than two beats wait in its accumulator, so a run of
+nine or ten values does not hold back the next.
 
-At 32-bit output 8,042 short repeats take 8,042 cycles. At 64-bit output 8,128 short
-repeats take 8,131 cycles, which ``make rate`` prints as 1.000 and reports as missed. Each
-of the three lost cycles is a token held while the accumulator holds 192 bytes, after a
-streak of runs longer than eight values has built up two waiting beats. A deeper
-accumulator is needed to absorb such a streak. Under the predicate that keeps half the
-rows, 8,050 runs take 8,050 cycles.
+The 64-bit short repeats miss their bound. Each of the three lost cycles is a token held
+while the accumulator holds 192 bytes, after a streak of runs longer than eight values has
+built up two waiting beats. A deeper accumulator is needed to absorb such a streak.
+
+``test_write_rate`` measures the output writer at one beat per cycle and runs in
+``make test`` as well as in ``make rate``. Each of its two jobs holds 72,000 unsigned values at
+64-bit output, with codec none, filter mode none and a capacity equal to the output, in
+short repeats whose values take one to eight bytes. In runs of eight values every run fills
+exactly one beat, so *N* runs must leave in *N* cycles. In runs of ten values the port bound
+is 0.8 runs per cycle. The output starts on a 4 KiB page, so every burst but the last has 32
+beats, and the rate is taken from the first W handshake of the second output burst to the
+first of the last one. The model's output is compared with the encoder's values as well.
+
+The figures below were measured on the present RTL with
+``make -C dv/tb rate RTL_COVERAGE=0 JOBS=2``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Target
+     - Measured
+   * - direct runs, 32 / 64-bit output
+     - 0.9 beats/cycle
+     - 0.9561 / 0.9837
+   * - delta runs, 32 / 64-bit output
+     - 0.9 beats/cycle
+     - 0.9420 / 0.9701
+   * - patched-base runs, 32 / 64-bit output
+     - 0.9 beats/cycle
+     - 0.9014 / 0.9701
+   * - predicate, every row selected, 32 / 64-bit output
+     - reported
+     - 0.9561 / 0.9839
+   * - short repeats, 8, 16 and 32-bit output
+     - 1 run/cycle
+     - 1.0000 (7,663, 7,947 and 8,042 runs in as many cycles)
+   * - short repeats, 64-bit output
+     - port bound, 1 run/cycle
+     - 0.9996 (8,128 runs in 8,131 cycles), fails
+   * - short repeats, 64-bit output, half the rows selected
+     - reported
+     - 1.0000 (8,050 runs in 8,050 cycles)
+   * - ``test_write_rate``, runs of eight values
+     - port bound, 1 run/cycle
+     - 0.9846 (8,960 beats in 9,100 cycles), fails
+   * - ``test_write_rate``, runs of ten values
+     - port bound, 0.8 runs/cycle
+     - 0.7877 (8,960 beats in 9,100 cycles), fails
+   * - inflate, eight engines
+     - 6 bytes/cycle
+     - 9.422
+   * - abort-all to idle, recovery
+     - 4,000 cycles
+     - 591, 182
+
+In ``test_write_rate`` the writer loses one cycle after every 64 beats, so it sends 64 beats
+in 65 cycles.
 
 A patched-base run costs 35 cycles in hw_hdr, the limit of the budget and one above its
 34-cycle aim. End to end the patched-base rate at 32-bit output is 0.901 beats per cycle,

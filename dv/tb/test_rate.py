@@ -86,7 +86,8 @@ def report(kind, width, rate, unit, target, label="target", tail=""):
         verdict = f"{label} {float(target):.4f}, {'met' if rate >= target else 'missed'}"
     print(f"RATE {kind} w{width} {float(rate):.4f} {unit} ({verdict}){tail}", flush=True)
     if target is not None:
-        assert rate >= target, f"{kind} at {width}-bit output: {float(rate):.4f} {unit}, below {float(target):.4f}"
+        assert rate >= target, \
+            f"{kind} at {width}-bit output: {float(rate):.4f} {unit}, below the {label} {float(target):.4f}"
 
 
 def direct_runs(rng, width):
