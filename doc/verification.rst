@@ -1071,7 +1071,7 @@ The figures below were measured on the present RTL with
      - Measured
    * - direct runs, 32 / 64-bit output
      - 0.9 beats/cycle
-     - 0.9561 / 0.9837
+     - 0.9561 / 0.9848
    * - delta runs, 32 / 64-bit output
      - 0.9 beats/cycle
      - 0.9420 / 0.9701
@@ -1092,10 +1092,10 @@ The figures below were measured on the present RTL with
      - 1.0000 (8,050 runs in 8,050 cycles)
    * - ``test_write_rate``, runs of eight values
      - port bound, 1 run/cycle
-     - 0.9846 (8,960 beats in 9,100 cycles), fails
+     - 1.0000 (8,960 beats in 8,960 cycles)
    * - ``test_write_rate``, runs of ten values
      - port bound, 0.8 runs/cycle
-     - 0.7877 (8,960 beats in 9,100 cycles), fails
+     - 0.8000 (8,960 beats in 8,960 cycles)
    * - inflate, eight engines
      - 6 bytes/cycle
      - 9.422
@@ -1103,8 +1103,10 @@ The figures below were measured on the present RTL with
      - 4,000 cycles
      - 591, 182
 
-In ``test_write_rate`` the writer loses one cycle after every 64 beats, so it sends 64 beats
-in 65 cycles.
+Before a draining half of the output writer's buffer took the next beat in the cycle of its
+last read, the writer lost one cycle after every 64 beats. Both ``test_write_rate`` cases then
+failed, at 0.9846 and 0.7877 runs per cycle (8,960 beats in 9,100 cycles), and the direct
+runs at 64-bit output reached 0.9837 beats per cycle.
 
 A patched-base run costs 35 cycles in hw_hdr, the limit of the budget and one above its
 34-cycle aim. End to end the patched-base rate at 32-bit output is 0.901 beats per cycle,
