@@ -87,7 +87,7 @@ NOINF_TESTS := $(call list_tests,test_build) test_stream.test_doc_chunk_headers 
 NONE_TESTS := $(call list_tests,test_build) test_stream.test_doc_chunk_headers test_random.test_random_plain \
   test_abort.test_reset_mid_traffic
 RATE_TESTS := $(call list_tests,$(RATE_MODULES)) test_abort_all.test_abort_all_idle_rate \
-  test_abort_all.test_recovery_rate
+  test_abort_all.test_recovery_rate test_abort_all.test_abort_all_full_ring_rate
 SUB = $(MAKE) --no-print-directory -f $(TB_DIR)/Makefile ORC_SIM=1 BUILD_DIR=$(BUILD_DIR) RTL_DIR=$(RTL_DIR) \
   RTL_COVERAGE=$(RTL_COVERAGE)
 COVERAGE_RUNS = $(addprefix main.,$(MAIN_TESTS)) $(addprefix noflt.,$(NOFLT_TESTS)) \
@@ -98,6 +98,8 @@ COVERAGE_RUNS = $(addprefix main.,$(MAIN_TESTS)) $(addprefix noflt.,$(NOFLT_TEST
 # rate figures and planted-fault runs need no coverage and run faster without it; the value
 # is exported because these targets build and run through a second make
 rate mutant-build mutant-run: export RTL_COVERAGE = 0
+# abort-all on a full ring at the target latency and at 1,500-cycle write responses
+rate: export ABORT_ALL_LATENCIES = 150,1500
 
 test: build
 	@rm -rf $(BUILD_DIR)/results && mkdir -p $(BUILD_DIR)/results
