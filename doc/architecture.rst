@@ -363,7 +363,10 @@ halves, cuts bursts at 4 KiB boundaries and at the job's end, clips every beat's
 to the output window, and raises ``OUT_OVERFLOW`` when a beat would pass the capacity.
 Beats that lie wholly past the window are counted and dropped, so no burst reaches past
 the window while the kill that follows the error is on its way. A burst's AW is issued
-only when its data is complete. At most 8 bursts are outstanding.
+only when its data is complete. At most 8 bursts are outstanding. A draining half takes
+the next beat in the cycle of its last read, so the two halves keep one beat per cycle. A
+half that holds a one-beat burst is freed first, because its last read is at the index that
+the new beat writes.
 Write beats read from the buffers pass a three-entry queue and a data register, which
 drives the W channel from flops.
 The bitmap writer has its own 1 KiB buffer and issues 8-beat bursts. When a job's

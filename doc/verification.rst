@@ -650,8 +650,8 @@ Test plan
        of windows that end on or cross a 4 KiB boundary and of 16 pages and a byte, by one value, one
        beat or many beats, at every output width and in every filter mode. Each output window starts
        at the beat after the last one that the window before it touches, and a monitor of the test
-       requires every output and bitmap-out burst to lie in the window of one job, in submission
-       order, with the model's bytes under its strobes. Further jobs run with AWREADY or WREADY held
+       requires every output and bitmap-out burst to lie in the window of one job, each writer's
+       bursts in submission order, with the model's bytes under its strobes. Further jobs run with AWREADY or WREADY held
        low or the B responses held back for 2,500 cycles, and with aborts of an overflowing job (every
        five cycles), of the job after it and abort-all across the stretch where the overflow is found,
        which must give both aborted and ``OUT_OVERFLOW`` records for the overflowing job.
@@ -1213,7 +1213,9 @@ than PASS, a time-out included, and prints the mode and depth of each task.
        open or waiting for the address channel lies in the window of its job, also once
        the output has passed its capacity; the job register's room is the window less 64
        bytes a beat until the room runs out or a short beat is taken; a job that has ended
-       leaves nothing in the input slice or the job register for the next job of its slot
+       leaves nothing in the input slice or the job register for the next job of its slot;
+       reads stay in a draining half, which is the burst at the head of the address queue,
+       and a beat enters a draining half only with its last read and never at the index read
      - k-induction
    * - ``hw_job_wr.sby``, task ``window``
      - every output and bitmap-out burst lies in its job's window and every record burst at
