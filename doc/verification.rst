@@ -1060,6 +1060,17 @@ is 0.8 runs per cycle. The output starts on a 4 KiB page, so every burst but the
 beats, and the rate is taken from the first W handshake of the second output burst to the
 first of the last one. The model's output is compared with the encoder's values as well.
 
+``test_abort_all_full_ring_rate`` hands fifteen ring slots to the block, four long jobs that
+are running and eleven queued, and writes abort-all at nine moments up to about 3,300 cycles
+after the first output write. It measures the cycles from the abort-all write to
+``IRQ_STATUS.IDLE``, checks one record per job in order and runs a byte-exact job after
+each trial. The regression runs it at 150-cycle write responses, and ``make rate`` adds
+1,500 cycles. ``ABORT_ALL_LATENCIES`` and ``ABORT_ALL_TRIALS`` set a sweep. A job slot is
+freed only on its record's B response, so at most four records are outstanding and the
+fifteen records take four rounds of the write-response latency. A sweep of 18 trials per
+latency met 4,000 cycles up to 764-cycle write responses (3,998) and missed it from 765
+(4,006).
+
 The figures below were measured on the present RTL with
 ``make -C dv/tb rate RTL_COVERAGE=0 JOBS=2``.
 
@@ -1071,16 +1082,16 @@ The figures below were measured on the present RTL with
      - Measured
    * - direct runs, 32 / 64-bit output
      - 0.9 beats/cycle
-     - 0.9561 / 0.9848
+     - 0.9701 / 0.9848
    * - delta runs, 32 / 64-bit output
      - 0.9 beats/cycle
      - 0.9420 / 0.9701
    * - patched-base runs, 32 / 64-bit output
      - 0.9 beats/cycle
-     - 0.9014 / 0.9701
+     - 0.9138 / 0.9701
    * - predicate, every row selected, 32 / 64-bit output
      - reported
-     - 0.9561 / 0.9839
+     - 0.9701 / 0.9839
    * - short repeats, 8, 16 and 32-bit output
      - 1 run/cycle
      - 1.0000 (7,663, 7,947 and 8,042 runs in as many cycles)
@@ -1102,15 +1113,13 @@ The figures below were measured on the present RTL with
    * - abort-all to idle, recovery
      - 4,000 cycles
      - 591, 182
-
-Before a draining half of the output writer's buffer took the next beat in the cycle of its
-last read, the writer lost one cycle after every 64 beats. Both ``test_write_rate`` cases then
-failed, at 0.9846 and 0.7877 runs per cycle (8,960 beats in 9,100 cycles), and the direct
-runs at 64-bit output reached 0.9837 beats per cycle.
+   * - abort-all to idle, full ring, 150 / 1,500-cycle write responses
+     - 4,000 cycles at 150
+     - 938 / 7,654
 
 A patched-base run costs 35 cycles in hw_hdr, the limit of the budget and one above its
-34-cycle aim. End to end the patched-base rate at 32-bit output is 0.901 beats per cycle,
-0.1% above the target.
+34-cycle aim. End to end the patched-base rate at 32-bit output is 0.914 beats per cycle,
+1.5% above the target.
 
 The top-level inflate figure is taken on four zlib jobs of 36 chunks of up to 16 KiB. It
 counts the bytes that the engines hand to staging from the
