@@ -264,7 +264,8 @@ the run header for error reports, and ``rc_eoj`` for the end of job (with the st
 decoded lengths as offsets). A command that uses a half is issued once the half is fully
 written. hw_dec reads group *g* of half *h* with ``rb_rd_en``, ``rb_rd_half`` and
 ``rb_rd_group`` and gets ``rb_rd_data`` (16 x 64 bits) one cycle later. It returns the
-half with ``rb_release`` / ``rb_release_half`` after its last read.
+half with ``rb_release`` / ``rb_release_half`` with its last read. hw_hdr can give the half
+to the next run in that cycle, because the run's first write lands two cycles later.
 
 hw_hdr writes patch lists into hw_dec on the ``pt_wr_*`` port, one step per cycle with no
 handshake. A write is made only to a half that hw_hdr holds and has not yet issued.
