@@ -81,51 +81,9 @@ hw_dec modules
 
 Before hw_dec was divided for layout, its whole patch path took 28,370 cells in a flat
 Yosys ``synth -noabc`` (177,492 before the patch table was rebuilt), and in the flow it
-formed one submodule of 70,809 cells. hw_dec is now divided at its pipeline registers.
-Each module was synthesized on its own with
-``make -C syn unit TOP=<module> PARAMS='<parameters>'`` and timed against the port
-budget. The modules that carry the tree's side fields were given ``META_W=146``, the width
-in hw_dec, and each tree level was run with its ``LEVEL``.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Module
-     - Contents
-     - Cells
-     - Worst slack (ps)
-   * - hw_dec_patch_pack
-     - write compactor and step registers
-     - 13,462
-     - +905.5
-   * - hw_dec_patch
-     - write turn, patch table and window read
-     - 37,964
-     - +1,167.6
-   * - hw_dec_merge
-     - window turn, spread, patch merge and lane inputs
-     - 25,745
-     - +678.1
-   * - hw_dec_delta_level, ``LEVEL=0``
-     - tree level 1
-     - 13,305
-     - +1,389.4
-   * - hw_dec_delta_level, ``LEVEL=1``
-     - tree level 2
-     - 12,511
-     - +1,363.7
-   * - hw_dec_delta_level, ``LEVEL=2``
-     - tree level 3
-     - 11,724
-     - +1,272.7
-   * - hw_dec_delta_level, ``LEVEL=3``
-     - tree level 4
-     - 11,645
-     - +1,379.9
-   * - hw_dec_delta_run
-     - running sum
-     - 11,319
-     - +1,026.7
+formed one submodule of 70,809 cells. hw_dec is now divided at its pipeline registers, and
+each of its modules is a partition. The modules that carry the tree's side fields are given
+``META_W=146``, the width in hw_dec, and each tree level its ``LEVEL``.
 
 Port budgets
 ------------
@@ -160,12 +118,58 @@ passes to its outputs within the same cycle: ``bt_valid`` and ``bt_tag`` from ``
 in the top file of hw_inf. ``rq_discard`` is early as well, because ``hw_chk_rd`` passes it to
 ``rd_data_ready``. The six walker outputs that are logic on these inputs (``bt_pop``,
 ``fr_valid``, ``rq_start``, ``rq_flush``, ``rq_redirect`` and ``pk_close``) are ordinary
-joins. ``job_kill_next`` is an ordinary join with logic on both sides.
+joins. The stage-2 outputs of ``hw_dec_patch`` into ``hw_dec_merge`` (``patch_valid_s2``,
+``patch_shift_s2``, ``patch_entries_s2``) are early too, because they come from flops and the
+patch table and pass through the window turn and spread before a register. ``job_kill_next``
+is an ordinary join with logic on both sides.
 
 Any other path from an input to an output of a partition has no share of the period left. In
 the partition's own run it is held to 1,000 ps between its ports, and the whole chain is
 timed in the full-design synthesis, where the joined netlist has no port budget. That check
 is made before layout only.
+
+The partitions with logic at their ports were synthesized with these budgets and timed with
+``make -C syn ports``. Their worst port paths at the slow corner, before layout, are these:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Port to port (ps)
+     - Port to register (ps)
+     - Register to port (ps)
+   * - hw_chk_walk
+     - +407.5 (``bt_pop``)
+     - +1,036.9
+     - +347.9 (``rq_discard``)
+   * - hw_chk_rd
+     - +845.2 (``rd_data_ready``)
+     - +936.8
+     - +149.8 (``bt_tag``)
+   * - hw_chk_pack
+     - +869.4 (``pk_push``)
+     - +1,003.4
+     - +309.7 (``pk_rot_busy``)
+   * - hw_job_slots
+     - +810.8 (``table_idle``)
+     - +1,059.3
+     - +453.9 (``job_kill``)
+   * - hw_job_rd_land
+     - +816.8 (``rd_busy``)
+     - +312.7
+     - +853.9
+   * - hw_flt_sel
+     - +434.8 (``bmi_take``)
+     - +853.8
+     - +921.6
+   * - hw_inf_decode
+     - none
+     - +466.7
+     - +1,170.8
+   * - hw_dec_merge
+     - none
+     - +902.8
+     - +1,375.5
 
 Every input is driven by a ``BUFx2_ASAP7_75t_R`` and every output carries 5 fF. The budgets
 are taken from the clock as it arrives at the partition's registers, with the clock pin of
@@ -177,11 +181,25 @@ against the budget at the slow corner, and its worst register-to-register paths.
 Partitions
 ----------
 
-A partition is one module of a unit, laid out as its own top at its default size or with
-the parameters given in the list of ``syn/Makefile``, which also sets its core
-utilization. The aim is a
-partition of at most 40,000 cells. The core utilization is set from the port count, so
-that the pins of a partition with many ports fit along the die edge.
+A partition is one module, laid out as its own top at its default size or with the
+parameters given in the list of ``syn/Makefile``, which also sets its core utilization.
+Together the partitions contain every module of hw_orc. A library FIFO or slice that a
+unit's top file instances directly is a partition of its own, with the parameters of that
+instance. The eight inflate engines are identical, so the modules of one engine are laid out
+once. The logic that the top files hold besides their instances is in no partition (below).
+
+The aim is a partition of at most 40,000 cells. The core utilization is set from the pin
+count, so that the pins fit along the die edge: the die side is at least 0.04 um per pin,
+which gives each pin 0.16 um of edge, and the utilization is at most 40%. ``hdr_rbuf``
+(20%) and ``job_regs`` (15%) are given less, so that their macros fit with the routes to
+their pins, and ``top_rst`` is given 2%, because its two flops need a die of a few rows.
+Partitions that were laid out with the earlier budgets keep their utilization.
+
+Each partition was synthesized on its own with
+``make -C syn unit TOP=<module> PARAMS='<parameters>'`` on the present RTL and port budgets
+and timed at the slow corner on data pins, port paths included. The cells and macros below
+are from that run, before the buffers and clock tree of layout. Every partition meets
+3.0 ns.
 
 .. list-table::
    :header-rows: 1
@@ -189,99 +207,419 @@ that the pins of a partition with many ports fit along the die edge.
    * - Partition
      - Module
      - Utilization (%)
+     - Cells
+     - Macros
+     - Worst slack (ps)
      - Contents
    * - ``inf_decode``
      - hw_inf_decode
      - 40
-     - symbol loop of one engine: bit window, code-length and Huffman table build and
-       lookup, with nine fakeregfile table macros, and the command register
+     - 35,868
+     - 9
+     - +466.7
+     - symbol loop of one engine: bit window, code-length and Huffman table build and lookup,
+       nine fakeregfile table macros, command register
    * - ``inf_copy``
      - hw_inf_copy
      - 40
+     - 13,524
+     - 4
+     - +493.6
      - history copy of one engine, with its 32 KiB history in four fakeram macros
+   * - ``inf_fetch``
+     - hw_inf_fetch
+     - 40
+     - 4,618
+     - 12
+     - +805.2
+     - compressed-input reads of one engine and its input buffer
+   * - ``inf_line``
+     - hw_inf_line
+     - 40
+     - 16,306
+     - 0
+     - +694.0
+     - output line assembly of one engine and its line slice
+   * - ``inf_cmd``
+     - hw_fifo, ``WIDTH=59, DEPTH=10, DEPTH_W=4``
+     - 40
+     - 3,317
+     - 0
+     - +1,083.7
+     - command FIFO of one engine, between decoder and history copy
+   * - ``inf_ticket``
+     - hw_skid, ``WIDTH=123``
+     - 40
+     - 1,104
+     - 0
+     - +1,246.2
+     - ticket slice of hw_inf
    * - ``chk_walk``
      - hw_chk_walk
      - 35
+     - 7,868
+     - 0
+     - +347.9
      - chunk walker: headers, limit checks, ticket and bypass dispatch
+   * - ``chk_rd``
+     - hw_chk_rd
+     - 40
+     - 26,227
+     - 0
+     - +149.8
+     - stream reads, burst tracker and beat FIFO
+   * - ``chk_pack``
+     - hw_chk_pack
+     - 40
+     - 37,027
+     - 0
+     - +309.7
+     - bypass line packer and its line FIFO
    * - ``stg_page``
      - hw_stg_page
      - 40
+     - 22,397
+     - 0
+     - +585.6
      - page manager
    * - ``stg_oq``
      - hw_stg_oq
      - 40
+     - 27,745
+     - 0
+     - +394.7
      - order queue
    * - ``stg_ecc``
      - hw_stg_ecc
      - 22
-     - SECDED encode and decode of a 128-byte line, sixteen (72,64) words
+     - 14,962
+     - 0
+     - +854.8
+     - SECDED decode of a 128-byte line, sixteen (72,64) words
+   * - ``stg_ram``
+     - hw_stg_ram
+     - 40
+     - 26,302
+     - 40
+     - +703.9
+     - staging RAM, 40 fakeram macros in two banks, and the sixteen SECDED encoders
+   * - ``stg_rd``
+     - hw_stg_rd
+     - 3
+     - 3,203
+     - 0
+     - +434.4
+     - order queue head and read pipeline
+   * - ``stg_wr``
+     - hw_stg_wr
+     - 1
+     - 19,648
+     - 0
+     - +570.1
+     - producer state, entry lists and page allocation for nine producers
+   * - ``stg_out``
+     - hw_stg_out
+     - 40
+     - 26,640
+     - 0
+     - +563.9
+     - output lines and line FIFO
    * - ``hdr_parse``
      - hw_hdr_parse
      - 20
+     - 4,933
+     - 0
+     - +250.8
      - run header parser: short-repeat, direct, patched-base and delta headers, varints
    * - ``hdr_unpack``
      - hw_hdr_unpack
      - 40
+     - 28,688
+     - 0
+     - +633.5
      - unpacker
+   * - ``hdr_window``
+     - hw_hdr_window
+     - 40
+     - 64,368
+     - 0
+     - +590.1
+     - byte window, input beat slice and chunk transitions
+   * - ``hdr_patch``
+     - hw_hdr_patch
+     - 40
+     - 49,317
+     - 0
+     - +64.1
+     - patch list of patched-base runs
+   * - ``hdr_rbuf``
+     - hw_hdr_rbuf
+     - 20
+     - 32
+     - 16
+     - +1,191.8
+     - run buffer, sixteen fakeregfile macros
+   * - ``hdr_cmd``
+     - hw_fifo, ``WIDTH=218, DEPTH=4, DEPTH_W=2``
+     - 40
+     - 4,633
+     - 0
+     - +1,128.5
+     - command queue of hw_hdr
+   * - ``hdr_rc``
+     - hw_skid, ``WIDTH=218``
+     - 40
+     - 1,947
+     - 0
+     - +1,246.5
+     - command slice of hw_hdr
    * - ``dec_delta0``
-     - hw_dec_delta_level, ``LEVEL=0``, ``META_W=146``
+     - hw_dec_delta_level, ``LEVEL=0, META_W=146``
      - 7
-     - first level of the 16-lane delta tree, 64-bit adds
+     - 13,305
+     - 0
+     - +784.2
+     - delta tree level 1, 64-bit adds
+   * - ``dec_delta1``
+     - hw_dec_delta_level, ``LEVEL=1, META_W=146``
+     - 7
+     - 12,511
+     - 0
+     - +754.1
+     - delta tree level 2
+   * - ``dec_delta2``
+     - hw_dec_delta_level, ``LEVEL=2, META_W=146``
+     - 7
+     - 11,724
+     - 0
+     - +664.2
+     - delta tree level 3
+   * - ``dec_delta3``
+     - hw_dec_delta_level, ``LEVEL=3, META_W=146``
+     - 7
+     - 11,645
+     - 0
+     - +774.8
+     - delta tree level 4
    * - ``dec_run``
      - hw_dec_delta_run, ``META_W=146``
      - 17
+     - 11,319
+     - 0
+     - +413.1
      - running sum
    * - ``dec_merge``
      - hw_dec_merge, ``META_W=146``
      - 16
-     - patch merge and lane inputs
+     - 25,745
+     - 0
+     - +902.8
+     - window turn, spread, patch merge and lane inputs
+   * - ``dec_patch``
+     - hw_dec_patch
+     - 40
+     - 37,964
+     - 0
+     - +458.8
+     - write turn, patch table and window read
+   * - ``dec_patch_pack``
+     - hw_dec_patch_pack
+     - 15
+     - 13,462
+     - 0
+     - +282.6
+     - write compactor and step registers
+   * - ``dec_seq``
+     - hw_dec_seq
+     - 40
+     - 4,757
+     - 0
+     - +459.4
+     - run sequencer and its command slice
+   * - ``dec_queue``
+     - hw_dec_queue, ``WIDTH=1064, DEPTH=16, ADDR_W=4``
+     - 40
+     - 9,349
+     - 24
+     - +353.9
+     - output queue, fakeregfile macros and hold registers
+   * - ``dec_check``
+     - hw_dec_check
+     - 2
+     - 2,262
+     - 0
+     - +458.2
+     - width and count checks
+   * - ``dec_out``
+     - hw_skid, ``WIDTH=1064``
+     - 19
+     - 9,467
+     - 0
+     - +1,210.8
+     - output slice of hw_dec
    * - ``flt_sel``
      - hw_flt_sel
      - 23
-     - predicate on 16 lanes (two signed or unsigned 64-bit compares each), selection
-       bitmap words, selection slice
+     - 22,285
+     - 0
+     - +434.8
+     - predicate on 16 lanes (two signed or unsigned 64-bit compares each), selection bitmap
+       words, selection slice
    * - ``flt_compact``
      - hw_flt_compact
      - 38
+     - 21,345
+     - 0
+     - +558.7
      - compactor
    * - ``flt_pack``
      - hw_flt_pack
      - 30
+     - 32,594
+     - 0
+     - +504.2
      - packer
+   * - ``flt_bmi``
+     - hw_flt_bmi
+     - 40
+     - 7,316
+     - 12
+     - +545.9
+     - bitmap reader and its two-burst beat buffer
+   * - ``flt_bmo``
+     - hw_flt_bmo
+     - 40
+     - 8,433
+     - 0
+     - +628.4
+     - bitmap writer and its beat slice
+   * - ``flt_beat``
+     - hw_flt_slice, ``WIDTH=584``
+     - 35
+     - 5,284
+     - 0
+     - +1,205.3
+     - output beat slice of hw_flt
+   * - ``flt_token``
+     - hw_flt_slice, ``WIDTH=1062``
+     - 19
+     - 9,532
+     - 0
+     - +1,194.3
+     - input token slice of hw_flt
    * - ``job_rd_req``
      - hw_job_rd_req
      - 40
+     - 5,352
+     - 0
+     - +132.3
      - read streamer requests
    * - ``job_rd_land``
      - hw_job_rd_land
      - 40
+     - 34,534
+     - 28
+     - +312.7
      - read streamer landing buffer and delivery
    * - ``job_config``
      - hw_job_config
      - 10
+     - 5,494
+     - 0
+     - +1,220.7
      - per-slot descriptor fields
    * - ``job_slots``
      - hw_job_slots
      - 25
+     - 9,973
+     - 0
+     - +453.9
      - slot state, job start, records, errors, aborts and kills
    * - ``job_wr``
      - hw_job_wr
      - 30
+     - 33,462
+     - 22
+     - +383.2
      - writers
+   * - ``job_regs``
+     - hw_job_regs
+     - 15
+     - 898
+     - 1
+     - +579.4
+     - AXI-Lite registers and the descriptor ring RAM
+   * - ``job_fetch``
+     - hw_job_fetch
+     - 40
+     - 3,700
+     - 0
+     - +422.6
+     - descriptor fetch
+   * - ``top_rst``
+     - hw_rst_sync
+     - 2
+     - 5
+     - 0
+     - +1,380.6
+     - reset synchronizer
 
-Three submodules of the full synthesis are above the 40,000-cell aim: hw_hdr's window
-(65,691) and patch list (49,253), and one inflate engine as a whole (74,136). The hardest
-logic of hw_hdr (parser and unpacker) and of an engine (decoder 35,773 and history copy
-13,524 cells in unit syntheses) lies in modules below them, and those modules are the
-partitions.
+Two partitions are above the 40,000-cell aim: ``hdr_window`` (64,368 cells) and
+``hdr_patch`` (49,317). Neither has a parameter that reduces it, and their submodules are
+small (a beat slice and a transition FIFO in the window, a field extractor in the patch
+list), so each is laid out whole. ``stg_ram`` holds 40 fakeram macros of 33.25 by 84.0 um,
+and its macros alone take 113,000 um².
 
-``rtl/hw_orc.v`` (615 lines without blank and comment lines) and ``rtl/job/hw_job.v``
-(604) sit at the 600-line split guideline, because they hold the instance wiring of their
-units. The job table was divided into ``hw_job_config`` and ``hw_job_slots``, which
-exchange only the allocated slot and the codec flag, both from flops. The chunk walker
-was taken out of hw_chk as a partition, and six of its outputs (``bt_pop``, ``fr_valid``,
-``rq_start``, ``rq_flush``, ``rq_redirect``, ``pk_close``) are logic on its inputs, as they
-were inside hw_chk. Their inputs are early joins (see Port budgets).
+The tightest paths are from a register through logic to the output ``patch_ending`` of
+``hdr_patch`` (+64.1 ps), from ``job_kill`` through the read requester to
+``rd_alloc_set`` (+132.3 ps), and the early output ``bt_tag`` of ``chk_rd`` (+149.8 ps).
+
+Logic outside the partitions
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The top files of some units hold logic of their own beside their instances, and that logic
+is in no partition and is never laid out. It was counted with Yosys, every submodule a
+black box, in generic gates and flops:
+
+.. list-table::
+   :header-rows: 1
+
+   * - File
+     - Gates
+     - Flops
+     - Contents
+   * - hw_inf
+     - 1,026
+     - 86
+     - ticket routing, idle and busy flags, error reports
+   * - hw_dec
+     - 753
+     - 25
+     - count checks, lane masks, queue credits, kill drop at the queue head
+   * - hw_hdr
+     - 318
+     - 25
+     - buffer halves, command queue control
+   * - hw_inf_engine (each of eight)
+     - 316
+     - 77
+     - teardown and idle state
+   * - hw_flt
+     - 33
+     - 0
+     - input kill filter, fork to the compactor and bitmap path
+   * - hw_stg
+     - 14
+     - 5
+     - bank phase, busy flags
+   * - hw_chk
+     - 4
+     - 0
+     - busy flags
+
+hw_orc, hw_job, hw_job_rd and hw_dec_delta hold wiring only. This logic is timed in the
+full-design synthesis only, and so is every join that passes through it, because the port
+budgets do not count it.
 
 Layout
 ------
@@ -320,76 +658,10 @@ an unrouted net.
 Results
 ~~~~~~~
 
-Fifteen of the 19 partitions are laid out, and their figures are given in *Headwater-ORC*,
-section Results. Every one of them has every net routed and no routing violation at the
-end of detailed routing, and meets setup and hold at both corners. Cells and cell area
-include the buffers, hold cells and clock tree that the flow adds. The minutes are the
-flow's own run time on the shared 8-core machine, most of it in detailed routing, and
-range from 20 to 164 a partition. ``flt_sel`` and ``inf_decode`` ran beside simulation
-and CI runs, and their detailed routing took 80 and 77 minutes, with a peak of 16.6 GB for
-``inf_decode``.
-
-The tightest setup paths are the bitmap-reader handshake ``bmi_done`` of ``flt_sel``, an
-output against its 900 ps budget (+15.2 ps), and a table macro's read address in
-``inf_decode`` (+46.1 ps).
-
-In its first layout ``inf_copy`` missed hold at the BC corner by 12.3 ps on a write-data
-pin of a history macro after routing, because the hold repair ran before routing, on
-estimated wires, with a 10 ps margin. With the 40 ps margin that ``syn/config.mk`` now
-gives hw_inf_copy the partition meets hold at +14.9 ps. That layout ran with four threads
-beside another layout, a CI run and simulation, and its detailed routing left 7,848,
-2,078, 2,137, 200 and 2 violations after its first five iterations before it converged.
-
-``stg_ecc`` was laid out again on the present RTL, whose corrected-word count and its slot
-are reset. ``stg_oq`` and ``flt_compact`` resumed detailed routing from the global routes
-kept from their earlier, stopped attempts, with the RTL unchanged since. ``stg_oq`` left
-1,407 and 4,449 violations part-way through its first two iterations, ran with seven threads
-beside ``flt_compact`` (four threads, a peak of 8.3 GB) and two placements, and peaked at
-10.4 GB. ``hdr_parse`` was laid out again on the present RTL, whose parser resets the first value
-of a run and its sign, with the settings of the other partitions. Its first layout, with
-port budgets taken from the ideal clock edge, timing-driven global placement and 20%
-utilization given on the command line, had given +232.4 ps of setup slack at the slow
-corner and +27.0 ps of hold.
-
-Partitions not laid out
-~~~~~~~~~~~~~~~~~~~~~~~
-
-Four partitions are not laid out: ``hdr_unpack``, ``dec_merge``, ``flt_pack`` and
-``job_rd_land``. hw_job has its job table, read requester and writers laid out but not its
-landing buffer, hw_flt its predicate and compactor but not its packer, hw_hdr its parser
-but not its unpacker, and hw_dec its delta tree and running sum but not its patch merge.
-In the full synthesis every path through these modules meets 3.0 ns at the slow corner,
-on data pins and without the port budget, and each of them meets its port budget in its
-own unit synthesis (below).
-
-``job_rd_land`` was stopped in detailed routing at 12 GB, because beside the ``inf_copy``
-layout it left the machine without memory. ``dec_merge`` left 11,672 violations after its
-first iteration and 4,083 at 90% of its second, at a peak of 13.7 GB, and was stopped so
-that smaller partitions could route. Both builds hold their global route, so that detailed
-routing can resume from it. ``hdr_unpack`` left 16,944 violations after the first
-iteration of its detailed route, which took 55 minutes with four threads, and was stopped
-in the second at 11.3 GB, so that ``flt_pack`` and ``job_wr`` could route. ``flt_pack``
-was then stopped at 90% of its first iteration with 15,464 violations, at 13.3 GB with seven
-threads, when it and ``job_wr`` left the machine with 2 GB free. Their global routes are
-kept as well. Both counts are about twice that of ``stg_oq`` at the same point, so a lower
-utilization is the first thing to try on their next runs.
-
-``job_wr``, on the present RTL with the writer buffer's beat drop, routed with four threads
-at a peak of 14.8 GB, from 10,101 violations after its first iteration to 1,180, 646 and
-none, and meets timing at both corners. ``stg_page``, ``hdr_parse``, ``stg_oq``,
-``flt_compact``, ``stg_ecc`` and ``job_wr`` ran the flow steps of ``make -C syn
-pnr-<partition>`` with the same settings, but with detailed routing started as its own
-step, so that only one or two detailed routes held their memory at a time.
-
-Before their layout, hw_stg_oq, hw_hdr_unpack, hw_dec_merge (``META_W=146``),
-hw_flt_compact, hw_flt_pack and hw_job_wr were synthesized on their own with
-``make -C syn unit`` and timed with ``make -C syn ports`` at the slow corner, as were
-hw_hdr_parse and hw_stg_ecc, whose RTL had changed since their first layout. Every path
-meets its budget, so no RTL was changed for these layouts. The tightest port path runs from
-``win_count`` through the header decode of hw_hdr_parse to ``win_consume`` (+494.7 ps),
-and the tightest register-to-register path ends at the state register of the bitmap
-buffer in hw_job_wr (+1,552.0 ps). The cell area of hw_job_wr includes its 22 fakeregfile
-macros.
+The partitions below were laid out on the present RTL and port budgets with
+``make -C syn pnr-<partition>``, smallest first, two at a time with three threads each.
+Cells and cell area include the buffers, hold cells and clock tree that the flow adds. The
+minutes are the flow's own run time on the shared 8-core machine.
 
 .. list-table::
    :header-rows: 1
@@ -397,63 +669,60 @@ macros.
    * - Partition
      - Cells
      - Cell area (um²)
-     - Register to register (ps)
-     - Worst port path (ps)
-     - Port path
-   * - ``stg_oq``
-     - 27,745
-     - 3,792
-     - +2,290.7
-     - +733.6
-     - ``job_kill`` to ``oq_slot_busy_next``
-   * - ``hdr_unpack``
-     - 28,688
-     - 3,323
-     - +2,337.8
-     - +966.7
-     - ``job_kill`` to ``wr_en``
-   * - ``dec_merge``
-     - 25,745
-     - 2,968
-     - +2,822.1
-     - +678.1
-     - ``patch_shift_s2`` to the ``lane_data_s3`` register
-   * - ``flt_compact``
-     - 21,345
-     - 2,815
-     - +2,395.2
-     - +887.2
-     - ``job_kill`` to ``sl_ready``
-   * - ``flt_pack``
-     - 32,594
-     - 4,179
-     - +2,190.5
-     - +826.5
-     - ``job_kill`` to ``pk_ready``
-   * - ``job_wr``
-     - 33,462
-     - 7,876
-     - +1,552.0
-     - +734.1
-     - ``job_kill`` to ``rec_ready``
-   * - ``hdr_parse``
-     - 4,933
-     - 588
-     - +2,203.7
-     - +494.7
-     - ``win_count`` to ``win_consume``
-   * - ``stg_ecc``
-     - 14,962
-     - 2,259
-     - +2,335.2
-     - +1,482.4
-     - the ``ecc_pending_q`` register to ``ecc_slot_busy_next``
+     - Die (um²)
+     - WC setup (ps)
+     - WC hold (ps)
+     - BC setup (ps)
+     - BC hold (ps)
+     - DRC
+     - Minutes
+   * - ``hdr_rc``
+     - 2,686
+     - 343
+     - 844
+     - +1,152.0
+     - +17.8
+     - +1,347.2
+     - +19.7
+     - 0
+     - 4
+   * - ``inf_ticket``
+     - 1,567
+     - 199
+     - 506
+     - +1,170.2
+     - +20.7
+     - +1,352.9
+     - +21.9
+     - 0
+     - 4
+   * - ``stg_rd``
+     - 7,621
+     - 632
+     - 13,076
+     - +223.9
+     - +18.6
+     - +620.9
+     - +19.9
+     - 0
+     - 15
 
-Every worst port path except those of ``dec_merge`` and ``stg_ecc`` runs from an input to
-an output through logic, within the 1,200 ps that the two budgets leave. The ``job_wr`` row
-is from the present RTL, in which the writer buffer drops beats that lie wholly past the
-output window. That change came after ``make synth`` and ``make gate``, and it is the only
-RTL change since them.
+Partitions not laid out
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Every partition that is not in the table above is not laid out on the present budgets, so
+``make -C syn pnr-report`` fails until all of them are.
+
+Earlier layouts
+~~~~~~~~~~~~~~~
+
+Fifteen of the 19 partitions of the earlier list were laid out with a budget of 900 ps on
+both sides of every port and 100 ps of hold credit on every input. Those budgets did not add
+up at a join, so their figures in *Headwater-ORC*, section Results, do not sign off the
+present list. In one of them ``inf_copy`` missed hold at the BC corner by 12.3 ps on a
+write-data pin of a history macro after routing, because the hold repair ran before
+routing, on estimated wires, with a 10 ps margin. ``syn/config.mk`` now gives hw_inf_copy
+a 40 ps margin, with which it met hold at +14.9 ps.
 
 Gate level
 ----------

@@ -11,13 +11,15 @@ set through_budget 1000
 set hold_arrival 20
 
 # Joins that arrive early, as module and ports, where * is every module. Both ends of each
-# join are listed. The walker passes these inputs to its outputs within the same cycle, so
-# their drivers leave it the rest of the join's share.
+# join are listed. Each starts at a flop or RAM, and its receiver has a long path from it,
+# often on to an output within the same cycle.
 set early_ports {
-  *           {job_kill}
-  hw_chk_rd   {bt_valid bt_tag rq_discard}
-  hw_chk_pack {pk_credit_ok pk_rot_busy}
-  hw_chk_walk {bt_valid bt_tag pk_credit_ok pk_rot_busy inf_idle rq_discard}
+  *            {job_kill}
+  hw_chk_rd    {bt_valid bt_tag rq_discard}
+  hw_chk_pack  {pk_credit_ok pk_rot_busy}
+  hw_chk_walk  {bt_valid bt_tag pk_credit_ok pk_rot_busy inf_idle rq_discard}
+  hw_dec_patch {patch_valid_s2 patch_shift_s2 patch_entries_s2}
+  hw_dec_merge {patch_valid_s2 patch_shift_s2 patch_entries_s2}
 }
 
 if {[info exists ::env(DESIGN_NAME)]} {
