@@ -3,9 +3,9 @@ Headwater-ORC implementation
 
 The block is synthesized and laid out with the stock OpenROAD flow on the ASAP7 PDK at a
 3.0 ns clock. ``make synth`` synthesizes the full design at its default parameters, and
-``make pnr`` lays out the design in partitions, each a module of one unit laid out as its
-own top. Both read ``syn/config.mk`` and ``syn/constraint.sdc``. ``make gate`` simulates
-the synthesized netlist. None of these targets runs in CI.
+``make pnr`` lays out the design in partitions, each a module laid out as its own top. Both
+read ``syn/config.mk`` and ``syn/constraint.sdc``. ``make gate`` simulates the synthesized
+netlist. None of these targets runs in CI.
 
 Synthesis
 ---------
@@ -92,8 +92,8 @@ Every join between two partitions is given one arrival time, set in ``syn/constr
 The driver's output must arrive by then and the receiver's input assumes it, so the two
 budgets add up to the 3,000 ps period and every join composes at the slow corner. At the
 fast corner every output must arrive no earlier than 20 ps, which is the credit every input
-takes for hold. A flop's clock-to-output delay at the BC corner is above 30 ps, so an output
-that comes straight from a flop meets it without hold cells.
+takes for hold. A flop's clock-to-output delay at the BC corner is 27 ps or more, even
+unloaded, so an output that comes straight from a flop meets it without hold cells.
 
 .. list-table::
    :header-rows: 1
@@ -110,6 +110,9 @@ that comes straight from a flop meets it without hold cells.
    * - every join, minimum
      - 20
      - -20
+   * - read data, minimum
+     - 80
+     - -80
 
 The early joins are ``job_kill``, which comes straight from the kill register of
 ``hw_job_slots`` into every partition, and the joins that the chunk walker (``hw_chk_walk``)
@@ -122,6 +125,13 @@ joins. The stage-2 outputs of ``hw_dec_patch`` into ``hw_dec_merge`` (``patch_va
 ``patch_shift_s2``, ``patch_entries_s2``) are early too, because they come from flops and the
 patch table and pass through the window turn and spread before a register. ``job_kill_next``
 is an ordinary join with logic on both sides.
+
+The read data (``rd_data``) from the landing buffer of ``hw_job_rd_land`` is written straight
+into RAM macros in ``hw_inf_fetch`` and ``hw_flt_bmi``, whose write data pins need more hold
+time than 20 ps gives, and into the beat FIFO of ``hw_chk_rd``. Its join has an earliest arrival of 80 ps, so the
+hold delay is built once at the driver, not in each of the eight engines. With the 20 ps
+credit, the hold repair of ``inf_fetch`` stopped at the flow's limit of new buffers with
+547 write-data pins still failing (-47.7 ps before repair).
 
 Any other path from an input to an output of a partition has no share of the period left. In
 the partition's own run it is held to 1,000 ps between its ports, and the whole chain is

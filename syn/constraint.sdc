@@ -8,6 +8,7 @@ create_clock -name clk -period $clk_period [get_ports clk]
 set join_arrival 1500
 set early_arrival 600
 set through_budget 1000
+# earliest arrival at the fast corner, below the clock-to-output delay of any flop
 set hold_arrival 20
 
 # Joins that arrive early, as module and ports, where * is every module. Both ends of each
@@ -20,6 +21,12 @@ set early_ports {
   hw_chk_walk  {bt_valid bt_tag pk_credit_ok pk_rot_busy inf_idle rq_discard}
   hw_dec_patch {patch_valid_s2 patch_shift_s2 patch_entries_s2}
   hw_dec_merge {patch_valid_s2 patch_shift_s2 patch_entries_s2}
+}
+
+# Joins with a later earliest arrival, as module, ports and arrival. The read data is
+# written straight into RAMs by its receivers, and one delay at its driver serves them all.
+set hold_ports {
+  * {rd_data} 80
 }
 
 if {[info exists ::env(DESIGN_NAME)]} {
@@ -81,6 +88,21 @@ set_input_budget $inputs $join_arrival
 set_input_budget $early_inputs $early_arrival
 set_output_budget $outputs $join_arrival
 set_output_budget $early_outputs $early_arrival
+
+foreach {owner names arrival} $hold_ports {
+  if {$owner eq "*" || $owner eq $module} {
+    foreach name $names {
+      set ports [get_ports -quiet [list $name ${name}\[*\]]]
+      foreach port $ports {
+        if {[get_property $port direction] eq "input"} {
+          set_input_delay -clock clk -min $arrival {*}$reference_args $port
+        } else {
+          set_output_delay -clock clk -min [expr {-$arrival}] {*}$reference_args $port
+        }
+      }
+    }
+  }
+}
 
 # A path from an ordinary input to an ordinary output has no share of the period left. It is
 # given through_budget here, and its whole chain is timed in the full-design synthesis. OpenSTA
