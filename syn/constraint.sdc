@@ -89,17 +89,22 @@ set_input_budget $early_inputs $early_arrival
 set_output_budget $outputs $join_arrival
 set_output_budget $early_outputs $early_arrival
 
+set hold_arrivals [dict create]
 foreach {owner names arrival} $hold_ports {
   if {$owner eq "*" || $owner eq $module} {
     foreach name $names {
-      set ports [get_ports -quiet [list $name ${name}\[*\]]]
-      foreach port $ports {
-        if {[get_property $port direction] eq "input"} {
-          set_input_delay -clock clk -min $arrival {*}$reference_args $port
-        } else {
-          set_output_delay -clock clk -min [expr {-$arrival}] {*}$reference_args $port
-        }
-      }
+      dict set hold_arrivals $name $arrival
+    }
+  }
+}
+foreach port [concat [all_inputs -no_clocks] [all_outputs]] {
+  regsub {\[[0-9]+\]$} [get_name $port] {} name
+  if {[dict exists $hold_arrivals $name]} {
+    set arrival [dict get $hold_arrivals $name]
+    if {[get_property $port direction] eq "input"} {
+      set_input_delay -clock clk -min $arrival {*}$reference_args $port
+    } else {
+      set_output_delay -clock clk -min [expr {-$arrival}] {*}$reference_args $port
     }
   }
 }
