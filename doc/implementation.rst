@@ -110,7 +110,7 @@ unloaded, so an output that comes straight from a flop meets it without hold cel
    * - every join, minimum
      - 20
      - -20
-   * - read data, minimum
+   * - RAM write joins, minimum
      - 80
      - -80
 
@@ -126,12 +126,16 @@ joins. The stage-2 outputs of ``hw_dec_patch`` into ``hw_dec_merge`` (``patch_va
 patch table and pass through the window turn and spread before a register. ``job_kill_next``
 is an ordinary join with logic on both sides.
 
-The read data (``rd_data``) from the landing buffer of ``hw_job_rd_land`` is written straight
-into RAM macros in ``hw_inf_fetch`` and ``hw_flt_bmi``, whose write data pins need more hold
-time than 20 ps gives, and into the beat FIFO of ``hw_chk_rd``. Its join has an earliest arrival of 80 ps, so the
-hold delay is built once at the driver, not in each of the eight engines. With the 20 ps
-credit, the hold repair of ``inf_fetch`` stopped at the flow's limit of new buffers with
-547 write-data pins still failing (-47.7 ps before repair).
+Three joins are written straight into RAM macros by their receivers, whose write pins need
+more hold time than 20 ps gives: the read data (``rd_data``) from the landing buffer of
+``hw_job_rd_land`` into ``hw_inf_fetch`` and ``hw_flt_bmi`` (and the beat FIFO of
+``hw_chk_rd``), the token from ``hw_dec_check`` into ``hw_dec_queue`` (``push_data``,
+``push_count``, ``push_row``, ``push_slot``, ``push_eoj`` into ``in_data``), and the run
+buffer writes from ``hw_hdr_unpack`` into ``hw_hdr_rbuf`` (``wr_en``, ``wr_addr``,
+``wr_data``). These joins have an earliest arrival of 80 ps, so the hold delay is built once
+at the driver, not in each receiver. With the 20 ps credit, the hold repair of ``inf_fetch``
+and ``dec_queue`` stopped at the flow's limit of new buffers with 547 and 1,022 write-data
+pins failing (-47.7 and -52.6 ps before repair).
 
 Any other path from an input to an output of a partition has no share of the period left. In
 the partition's own run it is held to 1,000 ps between its ports, and the whole chain is

@@ -23,10 +23,14 @@ set early_ports {
   hw_dec_merge {patch_valid_s2 patch_shift_s2 patch_entries_s2}
 }
 
-# Joins with a later earliest arrival, as module, ports and arrival. The read data is
-# written straight into RAMs by its receivers, and one delay at its driver serves them all.
+# Joins with a later earliest arrival, as module, ports and arrival. Each is written straight
+# into RAMs by its receiver, and a delay at its driver is built once for every receiver.
 set hold_ports {
-  * {rd_data} 80
+  *             {rd_data}                                          80
+  hw_dec_check  {push_data push_count push_row push_slot push_eoj} 80
+  hw_dec_queue  {in_data}                                          80
+  hw_hdr_unpack {wr_en wr_addr wr_data}                            80
+  hw_hdr_rbuf   {wr_en wr_addr wr_data}                            80
 }
 
 if {[info exists ::env(DESIGN_NAME)]} {
