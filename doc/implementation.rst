@@ -690,16 +690,16 @@ minutes are the flow's own run time on the shared 8-core machine.
      - BC hold (ps)
      - DRC
      - Minutes
-   * - ``hdr_rc``
-     - 2,686
-     - 343
-     - 844
-     - +1,152.0
-     - +17.8
-     - +1,347.2
-     - +19.7
+   * - ``top_rst``
+     - 62
+     - 3
+     - 79
+     - +1,345.2
+     - +12.7
+     - +1,431.5
+     - +13.3
      - 0
-     - 4
+     - 1
    * - ``inf_ticket``
      - 1,567
      - 199
@@ -710,6 +710,116 @@ minutes are the flow's own run time on the shared 8-core machine.
      - +21.9
      - 0
      - 4
+   * - ``job_regs``
+     - 1,761
+     - 528
+     - 3,438
+     - +359.9
+     - +35.3
+     - +704.6
+     - +0.9
+     - 0
+     - 4
+   * - ``hdr_rc``
+     - 2,686
+     - 343
+     - 844
+     - +1,152.0
+     - +17.8
+     - +1,347.2
+     - +19.7
+     - 0
+     - 4
+   * - ``inf_cmd``
+     - 3,782
+     - 498
+     - 1,312
+     - +938.3
+     - +22.6
+     - +1,249.3
+     - +19.2
+     - 0
+     - 5
+   * - ``job_fetch``
+     - 4,746
+     - 635
+     - 1,557
+     - +209.8
+     - +56.4
+     - +634.5
+     - +27.6
+     - 0
+     - 6
+   * - ``hdr_cmd``
+     - 5,554
+     - 714
+     - 1,788
+     - +984.2
+     - +7.6
+     - +1,261.4
+     - +10.7
+     - 0
+     - 8
+   * - ``dec_seq``
+     - 5,951
+     - 833
+     - 2,023
+     - +258.8
+     - +22.3
+     - +606.3
+     - +21.4
+     - 0
+     - 9
+   * - ``hdr_parse``
+     - 6,428
+     - 680
+     - 3,153
+     - +41.6
+     - +31.8
+     - +544.8
+     - +23.3
+     - 0
+     - 11
+   * - ``job_rd_req``
+     - 6,567
+     - 868
+     - 2,121
+     - +35.5
+     - +26.8
+     - +495.0
+     - +25.9
+     - 0
+     - 9
+   * - ``inf_fetch``
+     - 7,048
+     - 1,847
+     - 4,530
+     - +727.1
+     - +25.4
+     - +1,137.4
+     - +5.5
+     - 0
+     - 21
+   * - ``flt_beat``
+     - 7,050
+     - 933
+     - 2,462
+     - +1,058.3
+     - +16.8
+     - +1,298.2
+     - +14.6
+     - 0
+     - 10
+   * - ``dec_check``
+     - 7,253
+     - 535
+     - 12,015
+     - +33.5
+     - +27.1
+     - +503.5
+     - -2.8
+     - 0
+     - 12
    * - ``stg_rd``
      - 7,621
      - 632
@@ -720,12 +830,113 @@ minutes are the flow's own run time on the shared 8-core machine.
      - +19.9
      - 0
      - 15
+   * - ``job_config``
+     - 9,037
+     - 1,205
+     - 9,961
+     - +945.4
+     - +28.8
+     - +1,220.5
+     - +23.0
+     - 0
+     - 13
+   * - ``flt_bmo``
+     - 9,827
+     - 1,376
+     - 3,373
+     - +536.0
+     - +28.5
+     - +732.5
+     - +18.5
+     - 0
+     - 14
+   * - ``flt_bmi``
+     - 9,857
+     - 2,365
+     - 5,762
+     - +161.6
+     - +19.9
+     - +602.9
+     - +15.5
+     - 0
+     - 14
+   * - ``chk_walk``
+     - 9,887
+     - 1,080
+     - 2,897
+     - +186.2
+     - +26.9
+     - +447.3
+     - +23.5
+     - 0
+     - 13
+   * - ``job_slots``
+     - 12,218
+     - 1,473
+     - 5,563
+     - +355.7
+     - +28.1
+     - +492.3
+     - +19.4
+     - 0
+     - 15
+   * - ``dec_out``
+     - 12,982
+     - 1,706
+     - 7,928
+     - +941.6
+     - +26.6
+     - +1,239.2
+     - +21.4
+     - 0
+     - 14
+   * - ``flt_token``
+     - 13,064
+     - 1,718
+     - 7,975
+     - +865.5
+     - +24.2
+     - +1,201.2
+     - +15.8
+     - 0
+     - 15
+   * - ``dec_queue``
+     - 14,072
+     - 4,280
+     - 10,218
+     - +880.2
+     - +53.2
+     - +1,172.6
+     - +28.9
+     - 0
+     - 17
+
+Every partition in the table has every net routed and no routing violation, and all but
+``dec_check`` meet setup and hold at both corners. ``dec_check`` misses hold at the BC
+corner by 2.8 ps on a path from an input (20 ps) through the width checks to an output that
+must arrive no earlier than 80 ps, because the hold repair ran before routing, on
+estimated wires, with a 10 ps margin. It had met hold (+17.0 ps) in a layout made before
+its outputs into the output queue were given the 80 ps arrival. A larger hold margin for
+hw_dec_check, as for hw_inf_copy, has not been tried.
+
+``top_rst`` first failed in detailed placement at 40% utilization, ``job_regs`` in
+floorplan, because its ring RAM (8.36 by 42.0 um) did not fit a 40% core, and ``hdr_rbuf``
+in global routing with congestion at 40%. They were given the utilizations of the list.
+``inf_fetch`` and ``dec_queue`` first stopped in hold repair (see Port budgets).
 
 Partitions not laid out
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-Every partition that is not in the table above is not laid out on the present budgets, so
-``make -C syn pnr-report`` fails until all of them are.
+Partitions of more than 25,000 cells in their own synthesis were not laid out in this run,
+to keep the memory of each detailed route within the shared machine: ``inf_decode``,
+``chk_rd``, ``chk_pack``, ``stg_oq``, ``stg_ram``, ``stg_out``, ``hdr_unpack``,
+``hdr_window``, ``hdr_patch``, ``dec_merge``, ``dec_patch``, ``flt_pack``, ``job_rd_land``
+and ``job_wr``. The partitions below that size that were not reached are ``dec_delta0`` to
+``dec_delta3``, ``dec_run``, ``dec_patch_pack``, ``inf_copy``, ``stg_ecc``, ``inf_line``,
+``stg_wr``, ``flt_compact``, ``stg_page`` and ``flt_sel``. ``hdr_rbuf`` was
+started again at 20% utilization and had not finished when these figures were taken.
+``make pnr`` and ``make -C syn pnr-report`` fail until every partition is laid out and meets
+timing.
 
 Earlier layouts
 ~~~~~~~~~~~~~~~
