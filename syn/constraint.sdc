@@ -8,16 +8,29 @@ create_clock -name clk -period $clk_period [get_ports clk]
 set join_arrival 1500
 set early_arrival 600
 set through_budget 1000
+# earliest arrival at the fast corner, below the clock-to-output delay of any flop
 set hold_arrival 20
 
 # Joins that arrive early, as module and ports, where * is every module. Both ends of each
-# join are listed. The walker passes these inputs to its outputs within the same cycle, so
-# their drivers leave it the rest of the join's share.
+# join are listed. Each starts at a flop or RAM, and its receiver has a long path from it,
+# often on to an output within the same cycle.
 set early_ports {
-  *           {job_kill}
-  hw_chk_rd   {bt_valid bt_tag rq_discard}
-  hw_chk_pack {pk_credit_ok pk_rot_busy}
-  hw_chk_walk {bt_valid bt_tag pk_credit_ok pk_rot_busy inf_idle rq_discard}
+  *            {job_kill}
+  hw_chk_rd    {bt_valid bt_tag rq_discard}
+  hw_chk_pack  {pk_credit_ok pk_rot_busy}
+  hw_chk_walk  {bt_valid bt_tag pk_credit_ok pk_rot_busy inf_idle rq_discard}
+  hw_dec_patch {patch_valid_s2 patch_shift_s2 patch_entries_s2}
+  hw_dec_merge {patch_valid_s2 patch_shift_s2 patch_entries_s2}
+}
+
+# Joins with a later earliest arrival, as module, ports and arrival. Each is written straight
+# into RAMs by its receiver, and a delay at its driver is built once for every receiver.
+set hold_ports {
+  *             {rd_data}                                          80
+  hw_dec_check  {push_data push_count push_row push_slot push_eoj} 80
+  hw_dec_queue  {in_data}                                          80
+  hw_hdr_unpack {wr_en wr_addr wr_data}                            80
+  hw_hdr_rbuf   {wr_en wr_addr wr_data}                            80
 }
 
 if {[info exists ::env(DESIGN_NAME)]} {
@@ -79,6 +92,26 @@ set_input_budget $inputs $join_arrival
 set_input_budget $early_inputs $early_arrival
 set_output_budget $outputs $join_arrival
 set_output_budget $early_outputs $early_arrival
+
+set hold_arrivals [dict create]
+foreach {owner names arrival} $hold_ports {
+  if {$owner eq "*" || $owner eq $module} {
+    foreach name $names {
+      dict set hold_arrivals $name $arrival
+    }
+  }
+}
+foreach port [concat [all_inputs -no_clocks] [all_outputs]] {
+  regsub {\[[0-9]+\]$} [get_name $port] {} name
+  if {[dict exists $hold_arrivals $name]} {
+    set arrival [dict get $hold_arrivals $name]
+    if {[get_property $port direction] eq "input"} {
+      set_input_delay -clock clk -min $arrival {*}$reference_args $port
+    } else {
+      set_output_delay -clock clk -min [expr {-$arrival}] {*}$reference_args $port
+    }
+  }
+}
 
 # A path from an ordinary input to an ordinary output has no share of the period left. It is
 # given through_budget here, and its whole chain is timed in the full-design synthesis. OpenSTA
