@@ -36,11 +36,13 @@ RAM wrappers are larger than 4,096 bits: the chunk walker's line FIFO and the st
 output line FIFO.
 
 The design is timed after synthesis at the slow corner on data pins only, because the
-reset net is not buffered before placement. The RTL before the writer buffer's beat drop
-(the only change since) gives 1,322,323 cells and 343 macros, and every one of its 206,745 endpoints meets 3.0 ns. The worst path lies in the
+reset net is not buffered before placement. The present RTL gives 1,317,999 cells and 343
+macros, and every one of its 206,745 endpoints meets 3.0 ns. The worst path lies in the
 inflate decoder's bit window, from ``u_decode/win_q`` through the code-length stage back to
-``win_q`` (+681.6 ps). The run took 86 minutes with a peak of 7.0 GB, most of it in ABC,
-which maps each of the eight engines' modules on its own.
+``win_q`` (+681.6 ps). The worst path of hw_job (+857.7 ps) runs from the write queue's read
+pointer through the release of a writer buffer half to that buffer's fill state. The run took
+41 minutes with a peak of 7.1 GB beside layouts and a CI run, most of it in ABC, which maps
+each of the eight engines' modules on its own.
 
 The cells, macros and slack of each unit are given in *Headwater-ORC*, section Results.
 The largest submodules of each unit in that run were these:
@@ -51,18 +53,18 @@ The largest submodules of each unit in that run were these:
    * - Unit
      - Largest submodules (cells)
    * - hw_job
-     - ``u_wr.u_wmux`` 14,887, ``u_rd.u_land.u_outq`` 12,131, ``u_wr.u_ob_slice`` 5,219
+     - ``u_wr.u_wmux`` 14,899, ``u_rd.u_land.u_outq`` 12,131, ``u_wr.u_ob_slice`` 5,219
    * - hw_chk
      - two line FIFOs of 21,452
    * - hw_inf
-     - eight engines of 74,310, each with ``u_decode`` 35,793, ``u_line`` 16,223 and
-       ``u_copy`` 13,763
+     - eight engines of 73,764, each with ``u_decode`` 35,844, ``u_line`` 16,133 and
+       ``u_copy`` 13,256
    * - hw_stg
      - ``u_out.u_line_fifo`` 22,980, ``u_page.u_free_list`` 11,338, ``u_oq.u_hdr_ram`` 10,810
    * - hw_hdr
-     - ``u_window`` 64,666, ``u_patch`` 49,101, ``u_unpack`` 26,421
+     - ``u_window`` 64,833, ``u_patch`` 49,013, ``u_unpack`` 26,421
    * - hw_dec
-     - ``u_patch`` 37,981, ``u_merge`` 25,653, ``u_patch_pack`` 13,433
+     - ``u_patch`` 37,981, ``u_merge`` 25,652, ``u_patch_pack`` 13,433
    * - hw_flt
      - ``u_sel.u_pick`` slice 9,619, ``u_compact.u_packed`` slice 9,467, ``u_bmo.u_beat``
        slice 4,650
@@ -959,16 +961,16 @@ Verilator compiled the 1.39 million cell instances of the earlier netlist within
 by the logic of its own model before compilation. ``make -C dv/gate cells`` checks each
 replacement against its model on every input of 0, 1 and x.
 
-Each test loads the compiled netlist in about 60 s and then simulates two to three cycles
-per second on an idle machine and under one beside layouts. Compiling each netlist build takes about
+Each test loads the compiled netlist in about 60 s and then simulates about four cycles per
+second beside layouts. Compiling each netlist build takes about
 three minutes and 5.2 GB. CI does not run ``make gate``, because CI runs no synthesis.
 
 Full netlist
 ~~~~~~~~~~~~
 
-The netlist of that RTL (1,322,323 cells) passes every test of ``make gate``. The
-run took 154 minutes on the shared 8-core machine beside two or three layouts and
-a CI run, with a peak of 5.2 GB while compiling and 1.5 GB while simulating.
+The netlist of the present RTL (1,317,999 cells) passes every test of ``make gate``. The
+tests ran three at a time beside two layouts, with a peak of 5.2 GB while compiling and
+1.5 GB per test while simulating.
 
 .. list-table::
    :header-rows: 1
@@ -982,22 +984,22 @@ a CI run, with a peak of 5.2 GB while compiling and 1.5 GB while simulating.
      - all x
      - passed
      - 416
-     - 290
+     - 92
    * - ``test_gate_jobs``
      - all x
      - passed, 59 write beats
      - about 3,020
-     - 2,431
+     - 697
    * - ``test_gate_four_jobs``
      - all x
      - passed, 64 write beats
      - about 3,030
-     - 2,052
+     - 610
    * - ``test_gate_jobs_known_start``
      - 0 or 1, seed 1
      - passed, 59 write beats
-     - about 3,010
-     - 3,982
+     - about 3,020
+     - 686
 
 In both jobs tests from x no write data byte was x, including the bytes whose strobe is
 low. On the earlier netlist both tests failed from x, with the first output burst written
@@ -1017,7 +1019,8 @@ Unit netlists
 netlist of ``make -C syn unit`` and the rest of hw_orc in RTL, which compiles in under a
 minute. Chosen flops can start at 0 or 1, and the unit's nets can be dumped. hw_dec and
 hw_job pass both tests from an all-x start, hw_job also after the job table was divided and
-again on the present RTL, with the writer buffer's beat drop (158 s and 105 s).
+after the writer buffer's beat drop (158 s and 105 s). The unit netlists were not run again
+on the present RTL, whose full netlist passes every test above.
 
 hw_flt, hw_chk and hw_stg first failed from x, each traced to x-pessimism of single cells
 on unreset flops: the compactor's token count, read by the packer's row count through an
