@@ -919,9 +919,9 @@ estimated wires, with a 10 ps margin. It had met hold (+17.0 ps) in a layout mad
 its outputs into the output queue were given the 80 ps arrival. A larger hold margin for
 hw_dec_check, as for hw_inf_copy, has not been tried.
 
-``top_rst`` first failed in detailed placement at 40% utilization, ``job_regs`` in
-floorplan, because its ring RAM (8.36 by 42.0 um) did not fit a 40% core, and ``hdr_rbuf``
-in global routing with congestion at 40%. They were given the utilizations of the list.
+``top_rst`` first failed in detailed placement at 40% utilization and ``job_regs`` in
+floorplan, because its ring RAM (8.36 by 42.0 um) did not fit a 40% core. Both were laid
+out again at the utilizations of the list.
 ``inf_fetch`` and ``dec_queue`` first stopped in hold repair (see Port budgets).
 
 Partitions not laid out
@@ -933,9 +933,10 @@ to keep the memory of each detailed route within the shared machine: ``inf_decod
 ``hdr_window``, ``hdr_patch``, ``dec_merge``, ``dec_patch``, ``flt_pack``, ``job_rd_land``
 and ``job_wr``. The partitions below that size that were not reached are ``dec_delta0`` to
 ``dec_delta3``, ``dec_run``, ``dec_patch_pack``, ``inf_copy``, ``stg_ecc``, ``inf_line``,
-``stg_wr``, ``flt_compact``, ``stg_page`` and ``flt_sel``. ``hdr_rbuf`` was
-started again at 20% utilization and had not finished when these figures were taken.
-``make pnr`` and ``make -C syn pnr-report`` fail until every partition is laid out and meets
+``stg_wr``, ``flt_compact``, ``stg_page`` and ``flt_sel``. ``hdr_rbuf``
+failed twice: in global routing with congestion at 40% utilization, and at 20% in the
+detailed placement that follows the repair after global routing, where 36 of the hold
+buffers found no legal site between its sixteen macros. ``make pnr`` and ``make -C syn pnr-report`` fail until every partition is laid out and meets
 timing.
 
 Earlier layouts
