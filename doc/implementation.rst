@@ -918,8 +918,9 @@ Every partition in the table has every net routed and no routing violation, and 
 corner by 2.8 ps on a path from an input (20 ps) through the width checks to an output that
 must arrive no earlier than 80 ps, because the hold repair ran before routing, on
 estimated wires, with a 10 ps margin. It had met hold (+17.0 ps) in a layout made before
-its outputs into the output queue were given the 80 ps arrival. A larger hold margin for
-hw_dec_check, as for hw_inf_copy, has not been tried.
+its outputs into the output queue were given the 80 ps arrival. A second layout with
+a 40 ps hold margin, as for hw_inf_copy, stopped in clock tree synthesis when the repair
+reached the flow's buffer limit (RSZ-0060).
 
 ``top_rst`` first failed in detailed placement at 40% utilization and ``job_regs`` in
 floorplan, because its ring RAM (8.36 by 42.0 um) did not fit a 40% core. Both were laid

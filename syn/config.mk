@@ -49,10 +49,9 @@ export PLACE_DENSITY ?= 0.55
 # clock tree synthesis and global routing
 export GPL_TIMING_DRIVEN ?= 0
 export HOLD_SLACK_MARGIN ?= 10
-# Hold is repaired on estimated wires, so partitions that missed hold at BC after routing with
-# 10 ps keep 40 ps in hand: hw_inf_copy (history macro write data, 12.3 ps) and hw_dec_check
-# (2.8 ps).
-ifneq ($(filter hw_inf_copy hw_dec_check,$(TOP)),)
+# The history macros' write-data pins missed hold at BC by 12.3 ps after routing with 10 ps,
+# because the repair runs on estimated wires, so hw_inf_copy keeps 40 ps in hand.
+ifeq ($(TOP),hw_inf_copy)
 export HOLD_SLACK_MARGIN = 40
 endif
 export SETUP_SLACK_MARGIN ?= 0

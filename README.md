@@ -67,27 +67,32 @@ make lint elab test coverage formal mutants
 
 ## Results
 
-Rates are simulated on the present RTL at 150 cycles of read and write-response latency
-by `make rate`, and the inflate unit's by `make -C dv/unit/inf rate`.
+Rates are simulated on the present RTL by `make rate`, at 150 cycles of read and
+write-response latency with every ready high, and the inflate unit's by
+`make -C dv/unit/inf rate`. `make rate` fails while any case misses its target.
 
-| Figure | Target | Measured |
-| --- | --- | --- |
-| direct runs, 32 / 64-bit output | >= 0.9 beats/cycle | 0.956 / 0.984 |
-| delta runs, 32 / 64-bit output | >= 0.9 beats/cycle | 0.942 / 0.970 |
-| patched-base runs, 32 / 64-bit output | >= 0.9 beats/cycle | 0.901 / 0.970 |
-| predicate, every row selected, 32 / 64-bit | reported | 0.956 / 0.984 |
-| short repeats, 8, 16 and 32-bit output | >= 1 run/cycle | 1.000 (7,663, 7,947 and 8,042 runs in as many cycles) |
-| short repeats, 64-bit output | >= 1 run/cycle | 0.9996 (8,128 runs in 8,131 cycles), missed |
-| short repeats, 64-bit output, predicate keeping half the rows | >= 1 run/cycle | 1.000 (8,050 runs in 8,050 cycles) |
-| inflate, four zlib jobs, all eight engines busy | >= 6 bytes/cycle | 9.42 (ratio 1.67) |
-| inflate unit, eight engines, 16 KiB chunks | >= 6 bytes/cycle | 8.86 (ratio 1.7) |
-| failed job's record after detection | <= 4,000 cycles | 182 |
-| abort-all to idle | <= 4,000 cycles | 591 |
+| Figure | Data | Target | Measured |
+| --- | --- | --- | --- |
+| direct runs, 32 / 64-bit output | 64 runs of 512 random values at the output width, codec none | >= 0.9 beats/cycle | 0.970 / 0.985 |
+| delta runs, 32 / 64-bit output | 64 runs of 512 values with random deltas | >= 0.9 beats/cycle | 0.942 / 0.970 |
+| patched-base runs, 32 / 64-bit output | 64 runs of 512 values, 20 patched values each | >= 0.9 beats/cycle | 0.914 / 0.970 |
+| predicate, every row selected, 32 / 64-bit | the direct runs | reported | 0.970 / 0.984 |
+| short repeats, 8, 16 and 32-bit output | 8,192 runs of 3 to 10 values (random mix) | >= 1 run/cycle | 1.000 (7,663, 7,947 and 8,042 runs in as many cycles) |
+| short repeats, 64-bit output | the same mix, 51.9 bytes a run | >= port bound min(1, 8N/S) = 1 run/cycle | 0.9996 (8,128 runs in 8,131 cycles), fails |
+| short repeats, 64-bit output, predicate keeping half the rows | the same mix | reported | 1.000 (8,050 runs in 8,050 cycles) |
+| short repeats of eight values, 64-bit output (`test_write_rate`) | 9,000 runs, one beat each | >= 1 run/cycle | 1.000 (8,960 beats in 8,960 cycles) |
+| short repeats of ten values, 64-bit output (`test_write_rate`) | 7,200 runs | >= port bound 0.8 run/cycle | 0.800 (8,960 beats in 8,960 cycles) |
+| inflate, four zlib jobs, all eight engines busy | 36 chunks of up to 16 KiB of the project's RLEv2 column streams, zlib level 6, ratio 1.67 | >= 6 bytes/cycle | 9.42 |
+| inflate unit, eight engines | 48 chunks of 16 KiB of RLEv2 streams, zlib level 6, ratio 1.7 | >= 6 bytes/cycle | 8.86 |
+| failed job's record after detection | read error on bursts 1, 6 and 20 of a job, three jobs behind | <= 4,000 cycles | 182 |
+| abort-all to idle | eight jobs (one zlib) submitted together, abort at 300, 1,500 and 4,000 cycles | <= 4,000 cycles | 591 |
+| abort-all to idle, full ring | fifteen slots (four running, eleven queued), nine abort moments | <= 4,000 cycles | 938 |
+| abort-all to idle, full ring, 1,500-cycle write responses | the same | reported | 7,654 (listed) |
 
-Coverage of `rtl/` from `make coverage`, merged over the 194 top-level runs of the four
+Coverage of `rtl/` from `make coverage`, merged over the 197 top-level runs of the four
 builds and the six unit testbenches (hw_stg, hw_hdr, hw_inf, hw_dec, hw_chk, hw_flt) of the
-last `.ci/run`, in which 150 model tests, 67 unit tests and 194 top-level tests passed with
-the bound checkers on every handshake, FIFO and skid slice. The target is 90% of lines and
+last `.ci/run` (1,781 s beside a full synthesis, two layouts and `make rate`), in which 150
+model tests, 68 unit tests and 197 top-level tests passed with the bound checkers on every handshake, FIFO and skid slice. The target is 90% of lines and
 of branches in every unit and every cover point of the test plan hit, and every one was
 hit. Five checker covers are not (listed).
 
@@ -110,7 +115,7 @@ Unbounded proofs of `make formal`:
 | `dv/formal/stg` | staging page ownership, and a waiting head entry issues a read within 5 cycles | k-induction |
 | `dv/formal/job/hw_job_table.sby` | one record per accepted descriptor, in order, under every abort, and a due record within 6 cycles | PDR |
 | `dv/formal/job/hw_job_rd.sby` | landing slot ownership, beat placement, delivery order and kill handling | k-induction |
-| `dv/formal/job/hw_job_wr.sby` | every write burst inside its job's window, also past the output capacity, no 4 KiB crossing, legal AW fields, AWLEN + 1 beats with WLAST, no half-written burst | k-induction |
+| `dv/formal/job/hw_job_wr.sby` | every write burst inside its job's window, also past the output capacity, no 4 KiB crossing, legal AW fields, AWLEN + 1 beats with WLAST, no half-written burst, no beat written over unread buffer data | k-induction |
 | `dv/formal/inf/hw_inf_copy.sby` | a history write carries the line completed the cycle before | k-induction |
 
 `make mutants` runs every fault of `dv/mutants/mutants.tsv` (these are deliberate test
@@ -118,74 +123,83 @@ bugs, applied to a copy of `rtl/`): 28 of 30 pass in the last `.ci/run`, and M09
 are the waived survivors. M21 and M27 are proved equivalent and M22 is killed by a
 property proof.
 
-Full design from `make synth` on the RTL before the writer buffer's beat drop, slow corner,
-data pins. The target of
-slack >= 0 at 3.0 ns is met.
+Full design from `make synth` on the present RTL, slow corner, data pins, 41 minutes and
+7.1 GB on an 8-core machine. The target of slack >= 0 at 3.0 ns is met at all 206,745
+endpoints.
 
 | Unit | Cells | Macros | Worst slack (ps) |
 | --- | --- | --- | --- |
-| hw_job | 91,139 | 51 | +1,222.3 |
+| hw_job | 91,070 | 51 | +857.7 |
 | hw_chk | 70,749 | 0 | +1,706.2 |
-| hw_inf | 595,874 | 200 | +681.6 |
-| hw_stg | 140,876 | 40 | +1,295.0 |
-| hw_hdr | 151,799 | 16 | +958.6 |
-| hw_dec | 165,025 | 24 | +1,046.1 |
-| hw_flt | 106,640 | 12 | +1,432.1 |
+| hw_inf | 591,183 | 200 | +681.6 |
+| hw_stg | 140,824 | 40 | +1,341.2 |
+| hw_hdr | 151,906 | 16 | +1,050.6 |
+| hw_dec | 165,056 | 24 | +998.2 |
+| hw_flt | 106,990 | 12 | +1,597.4 |
 | top level | 221 | 0 | +2,870.8 |
-| total | 1,322,323 | 343 | +681.6 |
+| total | 1,317,999 | 343 | +681.6 |
 
-Partitions laid out by `make -C syn pnr-<partition>`, the steps of `make pnr`. The target
-of slack >= 0 at 3.0 ns at both corners, with no routing violation, is met in all fifteen
-laid out so far, of the 19 in `syn/Makefile`.
+Layout by `make -C syn pnr-<partition>`, the steps of `make pnr`, at 3.0 ns with the port
+budgets of *Headwater-ORC implementation* (Port budgets), which add up to the period at
+every join. The 50 partitions of `syn/Makefile` hold every module of hw_orc, each at its
+size in the design; only the logic of the unit top files beside their instances (about
+4,700 gates and 760 flops, listed in that document) is in no partition and is timed in
+`make synth` alone. The target of slack >= 0 at both corners, with every net routed and no
+routing violation, is met in 21 of the 22 partitions laid out. `hdr_rbuf` did not lay out
+and 27 are not laid out (listed).
 
-| Partition | Cells | Cell area (um²) | Die (um²) | WC setup (ps) | WC hold (ps) | BC setup (ps) | BC hold (ps) | Minutes |
-| --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| `hdr_parse` | 6,428 | 680 | 3,153 | +200.9 | +86.1 | +746.0 | +38.6 | 37 |
-| `dec_delta0` | 18,499 | 2,005 | 24,210 | +354.3 | +97.8 | +1,264.8 | +49.7 | 37 |
-| `chk_walk` | 9,887 | 1,080 | 2,897 | +511.5 | +85.6 | +887.2 | +38.4 | 20 |
-| `inf_copy` | 18,102 | 15,348 | 38,672 | +440.9 | +59.8 | +863.9 | +14.9 | 164 |
-| `stg_ecc` | 19,176 | 2,575 | 10,678 | +1,364.8 | +87.7 | +1,767.6 | +44.3 | 66 |
-| `flt_sel` | 27,206 | 3,492 | 13,987 | +15.2 | +92.9 | +655.0 | +38.3 | 114 |
-| `inf_decode` | 42,789 | 7,936 | 19,149 | +46.1 | +80.1 | +1,422.4 | +26.2 | 110 |
-| `job_slots` | 12,217 | 1,473 | 5,563 | +972.0 | +82.3 | +1,098.9 | +37.0 | 65 |
-| `job_rd_req` | 6,566 | 868 | 2,121 | +205.4 | +98.2 | +743.2 | +47.0 | 20 |
-| `job_config` | 9,037 | 1,205 | 9,961 | +1,565.2 | +99.1 | +1,831.5 | +46.8 | 29 |
-| `dec_run` | 15,264 | 1,851 | 9,597 | +382.8 | +69.8 | +1,295.1 | +46.6 | 42 |
-| `stg_page` | 24,093 | 3,301 | 8,139 | +419.2 | +81.9 | +800.9 | +41.7 | 76 |
-| `stg_oq` | 31,473 | 4,097 | 9,873 | +487.8 | +84.3 | +876.6 | +39.2 | 110 |
-| `flt_compact` | 24,881 | 3,111 | 7,731 | +565.4 | +83.6 | +926.3 | +37.2 | 121 |
-| `job_wr` | 45,592 | 9,105 | 27,898 | +293.5 | +79.8 | +761.9 | +27.0 | 163 |
+| Partition | Cells | WC setup (ps) | WC hold (ps) | BC setup (ps) | BC hold (ps) | Minutes |
+| --- | --- | --- | --- | --- | --- | --- |
+| `chk_walk` | 9,887 | +186.2 | +26.9 | +447.3 | +23.5 | 13 |
+| `dec_check` | 7,253 | +33.5 | +27.1 | +503.5 | -2.8 | 12 |
+| `dec_out` | 12,982 | +941.6 | +26.6 | +1,239.2 | +21.4 | 14 |
+| `dec_queue` | 14,072 | +880.2 | +53.2 | +1,172.6 | +28.9 | 17 |
+| `dec_seq` | 5,951 | +258.8 | +22.3 | +606.3 | +21.4 | 9 |
+| `flt_beat` | 7,050 | +1,058.3 | +16.8 | +1,298.2 | +14.6 | 10 |
+| `flt_bmi` | 9,857 | +161.6 | +19.9 | +602.9 | +15.5 | 14 |
+| `flt_bmo` | 9,827 | +536.0 | +28.5 | +732.5 | +18.5 | 14 |
+| `flt_token` | 13,064 | +865.5 | +24.2 | +1,201.2 | +15.8 | 15 |
+| `hdr_cmd` | 5,554 | +984.2 | +7.6 | +1,261.4 | +10.7 | 8 |
+| `hdr_parse` | 6,428 | +41.6 | +31.8 | +544.8 | +23.3 | 11 |
+| `hdr_rc` | 2,686 | +1,152.0 | +17.8 | +1,347.2 | +19.7 | 4 |
+| `inf_cmd` | 3,782 | +938.3 | +22.6 | +1,249.3 | +19.2 | 5 |
+| `inf_fetch` | 7,048 | +727.1 | +25.4 | +1,137.4 | +5.5 | 21 |
+| `inf_ticket` | 1,567 | +1,170.2 | +20.7 | +1,352.9 | +21.9 | 4 |
+| `job_config` | 9,037 | +945.4 | +28.8 | +1,220.5 | +23.0 | 13 |
+| `job_fetch` | 4,746 | +209.8 | +56.4 | +634.5 | +27.6 | 6 |
+| `job_rd_req` | 6,567 | +35.5 | +26.8 | +495.0 | +25.9 | 9 |
+| `job_regs` | 1,761 | +359.9 | +35.3 | +704.6 | +0.9 | 4 |
+| `job_slots` | 12,218 | +355.7 | +28.1 | +492.3 | +19.4 | 15 |
+| `stg_rd` | 7,621 | +223.9 | +18.6 | +620.9 | +19.9 | 15 |
+| `top_rst` | 62 | +1,345.2 | +12.7 | +1,431.5 | +13.3 | 1 |
 
-Gate-level checks of `make gate` on the netlist above (Icarus, cells inlined from their
-models), and of `make -C dv/gate unit UNIT=<unit>` on one unit's own netlist inside the RTL
-of the rest. `make gate` took 154 minutes beside layouts and a CI run, and CI does not run it.
+Gate-level checks of `make gate` on that netlist (Icarus, cells inlined from their models):
 
 | Check | Result |
 | --- | --- |
-| `test_gate_reset`, every register x, reset, control outputs for 400 cycles | passed, 290 s |
-| `test_gate_jobs`, a codec-none and a zlib job from x, against the model | passed, 2,431 s |
-| `test_gate_four_jobs`, four jobs from x with slow reads | passed, 2,052 s |
-| `test_gate_jobs_known_start`, two jobs with registers at 0 or 1 | passed, 3,982 s |
-| hw_job, hw_chk, hw_stg, hw_hdr, hw_dec and hw_flt netlists, both jobs tests from x | passed, hw_job also on the present RTL |
+| `test_gate_reset`, every register x, reset, control outputs for 400 cycles | passed, 92 s |
+| `test_gate_jobs`, a codec-none and a zlib job from x, against the model | passed, 697 s |
+| `test_gate_four_jobs`, four jobs from x with slow reads | passed, 610 s |
+| `test_gate_jobs_known_start`, two jobs with registers at 0 or 1 | passed, 686 s |
 
 ## Known issues
 
 Traces and full reasons are in *Headwater-ORC implementation* (Layout, Gate level),
 *Headwater-ORC microarchitecture* and *Verification plan* (Sign-off).
 
-- `make pnr` fails, because four of the 19 partitions are not laid out: `hdr_unpack`, `dec_merge`, `flt_pack` and `job_rd_land` (machine time: a detailed route of these sizes takes 10 to 15 GB and one to two hours on the shared 24 GiB machine).
-- `dec_merge`, `job_rd_land`, `hdr_unpack` and `flt_pack` were stopped in detailed routing (4,083 violations left at 13.7 GB, at 12 GB, 16,944 at 11.3 GB and 15,464 at 13.3 GB) to free memory for other partitions.
-- The build folders of `inf_decode`, `chk_walk`, `dec_delta0` and `flt_sel`, laid out on an earlier machine, are gone, so `make -C syn pnr-report` cannot print all partitions in one table until they are laid out again.
-- `make synth` and `make gate` ran on the RTL before the output writer drops beats past its window, the only RTL change since; hw_job was synthesized again on its own, meets 3.0 ns with its port budgets (91,794 cells, +969.0 ps, `make -C syn unit TOP=hw_job`) and its netlist passes both jobs tests from x.
+- `make pnr` fails, because 27 of the 50 partitions are not laid out: the 14 above 25,000 cells (`inf_decode`, `chk_rd`, `chk_pack`, `stg_oq`, `stg_ram`, `stg_out`, `hdr_unpack`, `hdr_window`, `hdr_patch`, `dec_merge`, `dec_patch`, `flt_pack`, `job_rd_land`, `job_wr`) need the machine alone, and 13 smaller ones were not reached in the machine time (`dec_delta0` to `dec_delta3`, `dec_run`, `dec_patch_pack`, `inf_copy`, `stg_ecc`, `inf_line`, `stg_wr`, `flt_compact`, `stg_page`, `flt_sel`); two more fail (below).
+- `dec_check` misses BC hold by 2.8 ps, because hold is repaired before routing on estimated wires; a second layout with a 40 ps hold margin stopped in clock tree synthesis at the flow's buffer limit.
+- `hdr_rbuf` did not lay out, because it was congested in global routing at 40% utilization and 36 hold buffers found no site at 20%.
+- `hdr_window` (64,368 cells) and `hdr_patch` (49,317) are partitions above the 40,000-cell aim, because no parameter reduces them.
+- The logic of the unit top files beside their instances (about 4,700 gates and 760 flops) is in no partition and is timed only before layout in `make synth`, because each top file is mostly wiring.
+- Fifteen partitions laid out earlier with the former budgets (900 ps on both sides, 100 ps hold credit) are not counted, because those budgets did not add up at a join.
+- `make rate` fails `test_rate_repeat_w64`: 64-bit short repeats of the random 3-to-10 mix reach 0.9996 runs per cycle (8,128 runs in 8,131 cycles) against the port bound of 1.0, because a streak of nine- and ten-value runs fills the packer's two-beat accumulator.
+- Abort-all on a full ring (fifteen slots, four jobs running) takes up to 7,670 cycles to idle with 1,500-cycle write responses (18 trials) and meets 4,000 cycles only up to 764-cycle responses, because a slot is freed on its record's B response, so at most four records are outstanding and the fifteen in-order records take four rounds of the latency; the target is met at 150 cycles (938).
+- A patched-base run costs 35 cycles in hw_hdr, one above the aim, so its 32-bit rate clears the target by 1.5%.
 - Netlists are simulated with each cell inlined from its model, because 1.39 million instances of an earlier netlist did not compile in 8 GB.
 - Netlist `m_axi_wlast` and strobe-low bytes are x with no beat offered, because the write FIFO is not reset.
-- Three submodules pass the 40,000-cell partition aim, because their hardest logic lies in smaller modules.
 - A staging write award that finds no line is lost for that cycle, because awards are registered a cycle ahead so that `pl_ready` comes from a flop.
 - `rtl/hw_orc.v` (615 lines of logic) and `rtl/job/hw_job.v` (604) sit at the 600-line split guideline, because they hold their units' instance wiring.
-- Six outputs of `hw_chk_walk` are logic on its inputs, because they stay inside hw_chk, where the walker's layout times them as port-to-port paths.
-- `job_kill_next` reaches the read streamer's output register through logic, timed only from module ports because it stays in hw_job.
-- A patched-base run costs 35 cycles in hw_hdr, one above the aim, so its 32-bit rate clears the target by 0.1%.
-- 64-bit short repeats lose 3 cycles in 8,131, because a streak of nine- and ten-value runs fills the packer's two-beat accumulator.
 - The read streamer proof omits beat data and bounds no killed slot's release, because a live slot ahead can wait.
 - The staging proof allows one open chunk per producer, so longer producer lists rely on simulation.
 - The job table proof assumes in-order allocation and completion, which `hw_job_table_sva` asserts in simulation.
@@ -199,9 +213,7 @@ Traces and full reasons are in *Headwater-ORC implementation* (Layout, Gate leve
 - The hw_chk burst tracker, read order FIFOs, read output queue and write address queue never fill (at most 15 of 16, 12 of 16, 1 of 5 and 4 of 8 in `test_fill`), because credits and client limits keep them short, so their full-side assertions are not exercised.
 - The top-level write monitor accepts a beat in the window of any job in flight, so only `test_overflow` checks that each burst lies in its own job's window.
 - The hw_chk unit testbench stops at time 0 with seeds 5, 11, 12 and 16, because Verilator starts the walker's copies of `clk` and `rst_n` at their own random values; CI runs seed 1.
-- Abort-all took 4,507 cycles to idle with 1,500-cycle write responses (`test_stress`), because outstanding bursts must be answered; the 4,000-cycle target is set at 150 cycles.
 - M09 and M17 survive `make mutants`, waived because each changes a reset value that every job reloads.
 - hw_inf's spare ticket-slice register cover is never hit, because tickets go only to idle engines.
 - A killed command behind a live one in hw_dec's command slice waits until the live one is taken, because the slice is in order.
 - Tickets take one more cycle to their engine, and would block the slice if the walker sent one to a busy engine.
-- One `.ci/run` took 3,206 s, past the half-hour aim, on the machine shared with three layouts; its time on an idle machine is not measured.
