@@ -98,8 +98,9 @@ COVERAGE_RUNS = $(addprefix main.,$(MAIN_TESTS)) $(addprefix noflt.,$(NOFLT_TEST
 # rate figures and planted-fault runs need no coverage and run faster without it; the value
 # is exported because these targets build and run through a second make
 rate mutant-build mutant-run: export RTL_COVERAGE = 0
-# abort-all on a full ring at the target latency and at 1,500-cycle write responses
+# abort-all on a full ring at the target latency and at 1,500-cycle write responses, six trials of each case
 rate: export ABORT_ALL_LATENCIES = 150,1500
+rate: export ABORT_ALL_TRIALS = 18
 
 test: build
 	@rm -rf $(BUILD_DIR)/results && mkdir -p $(BUILD_DIR)/results

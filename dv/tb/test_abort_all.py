@@ -2,16 +2,18 @@ import os
 
 import cocotb
 from cocotb.triggers import ClockCycles, Event, RisingEdge
-from orcmodel import chunks
+from orcmodel import Mode, Op, chunks
 
 import orc_env as orc
 from orc_env import CODEC_ZLIB, WID_OUTPUT, WID_RECORD
-from orc_mem import cycle_now
-from orc_stim import auto_stream, direct_stream, mixed_stream
+from orc_mem import PAGE_BYTES, cycle_now
+from orc_stim import auto_stream, delta_stream, direct_stream, mixed_stream, repeat_stream
 
 ENGINES = 8
 TARGET_CYCLES = 4000
 TARGET_LATENCY = 150
+SLOT_DRAINING = 2
+CASES = ("ring", "mixed", "draining")
 
 
 async def first_cycle(dut, condition):
@@ -353,27 +355,95 @@ class WritePeaks:
                 self.first_record = cycle_now()
 
 
-async def full_ring_trial(env, peaks, write_latency, delay, label):
+def mixed_job(env, label):
+    # 5,000 to 20,000 values of one run mix at one width, zlib and filter modes where built
+    rng = env.rng
+    width = rng.choice((8, 16, 32, 64))
+    signed = rng.random() < 0.5
+    count = rng.randint(5000, 20000)
+    maker = rng.choice((auto_stream, mixed_stream, direct_stream, delta_stream, repeat_stream))
+    if maker is repeat_stream:
+        data, values = repeat_stream(rng, count // 6, width, signed)
+    elif maker is auto_stream:
+        data, values = auto_stream(rng, count, width, signed, patched=orc.PB_BUILT)
+    else:
+        data, values = maker(rng, count, width, signed)
+    fields = {}
+    stream = data
+    if env.inf_enable and rng.random() < 0.3:
+        pieces = rng.randint(1, 6)
+        step = len(data) // pieces
+        kinds = [rng.choice((chunks.ZLIB, chunks.ZLIB, chunks.STORED)) for _ in range(pieces)]
+        plan = [(step, kind) for kind in kinds[:-1]] + [(len(data) - step * (pieces - 1), kinds[-1])]
+        stream = chunks.frame(data, plan)
+        fields["codec"] = CODEC_ZLIB
+    if env.flt_enable and orc.FILTER_BUILT and rng.random() < 0.4:
+        ordered = sorted(values)
+        fields.update(mode=rng.choice((Mode.PRED, Mode.BITMAP, Mode.PRED_BITMAP)), op_a=Op.GE,
+                      bound_a=ordered[rng.randrange(len(ordered) // 2)], op_b=Op.LE,
+                      bound_b=ordered[-1 - rng.randrange(len(ordered) // 4)], bmo_enable=rng.random() < 0.7)
+    name = f"{label} w{width} x{len(values)}{' zlib' if 'codec' in fields else ''}" \
+           f"{' mode %d' % fields['mode'] if 'mode' in fields else ''}"
+    return env.job(stream, len(values), width=width, signed=signed, label=name, **fields)
+
+
+def oldest_draining(dut):
+    # the oldest job has passed its end of job and a burst of its waits for an address slot
+    slots = dut.u_job.u_slots
+    writer = dut.u_job.u_wr
+    oldest = int(slots.free_ptr_q.value) % 4
+    state = int(slots.state_q.value) >> (2 * oldest) & 3
+    queued = int(writer.wr_out_burst_valid.value) or int(writer.wr_bmp_burst_valid.value)
+    return state == SLOT_DRAINING and queued
+
+
+async def full_ring_trial(env, peaks, write_latency, case, order, label):
     dut = env.dut
     env.mem.set_latency(read=TARGET_LATENCY, write=write_latency, read_jitter=0, write_jitter=0)
     env.mem.set_stall(ar=0, r=0, aw=0, w=0, b=0)
-    jobs = big_jobs(env, 4, values=32000, label=f"{label} running")
-    jobs += big_jobs(env, orc.RING_SLOTS - 1 - len(jobs), values=200, label=f"{label} queued")
+    if case == "ring":
+        jobs = big_jobs(env, 4, values=32000, label=f"{label} running")
+        jobs += big_jobs(env, orc.RING_SLOTS - 1 - len(jobs), values=200, label=f"{label} queued")
+    else:
+        first = 1 if case == "draining" else 0
+        jobs = [mixed_job(env, f"{label} {index}") for index in range(first, orc.RING_SLOTS - 1)]
+    if case == "draining":
+        # With page-aligned output, bursts 8 k + 1 and 8 k + 2 fill the two halves while the bursts
+        # before them hold every address slot, so a job of that many bursts ends with its last
+        # bursts waiting for a slot at long latencies.
+        bursts = 8 * env.rng.randint(2, 4) + env.rng.randint(1, 2)
+        beats = 32 * (bursts - 1) + env.rng.randint(1, 32)
+        data, values = direct_stream(env.rng, 8 * beats, 64)
+        jobs.insert(0, env.job(data, len(values), out_addr=env.allocate(64 * beats, align=PAGE_BYTES),
+                               label=f"{label} leader"))
     peaks.output_seen.clear()
     await env.submit_all(jobs)
-    await env.watch(peaks.output_seen.wait(), 20000, f"the first output write ({label})")
-    await ClockCycles(dut.clk, delay)
+
+    if case == "ring":
+        await env.watch(peaks.output_seen.wait(), 20000, f"the first output write ({label})")
+        await ClockCycles(dut.clk, order)
+    elif case == "mixed":
+        await ClockCycles(dut.clk, order)
+    else:
+        async def leader_draining():
+            while not oldest_draining(dut):
+                await RisingEdge(dut.clk)
+        await env.watch(leader_draining(), 60000, f"the leader draining ({label})")
 
     abort = AbortAll(env)
+    retired = len(env.records)
     waiting = await abort.fire(reading_jobs(env))
     peaks.clear()
-    assert len(waiting) == len(jobs), f"{len(jobs) - len(waiting)} jobs had their record before abort-all ({label})"
-    assert env.mem.writes_outstanding, f"no write outstanding at abort-all ({label})"
+    if case == "ring":
+        assert len(waiting) == len(jobs), \
+            f"{len(jobs) - len(waiting)} jobs had their record before abort-all ({label})"
+        assert env.mem.writes_outstanding, f"no write outstanding at abort-all ({label})"
     cycles = await abort.settle(waiting, label)
     assert len(env.records) == len(env.submitted), f"{len(env.records)} records for {len(env.submitted)} jobs"
     assert await env.read(orc.RING_DONE) == env.tail
-    dut._log.info("%s: records began %d cycles after abort-all, at most %d records and %d writes outstanding",
-                  label, peaks.first_record - abort.start, peaks.records, peaks.writes)
+    dut._log.info("%s: %d records left at abort-all, records began %d cycles after it, at most %d records and "
+                  "%d writes outstanding", label, len(env.records) - retired,
+                  peaks.first_record - abort.start, peaks.records, peaks.writes)
 
     await env.enable()
     data, values = direct_stream(env.rng, 3000, 64)
@@ -384,35 +454,62 @@ async def full_ring_trial(env, peaks, write_latency, delay, label):
     return cycles
 
 
-# ABORT_ALL_LATENCIES (write-response latencies, comma-separated) and ABORT_ALL_TRIALS set up a sweep.
-# The regression runs the target latency alone, and make rate adds 1,500 cycles.
-@cocotb.test(timeout_time=200, timeout_unit="ms")
+def idle_bound(latency):
+    # The records of the four slots held at the abort wait for two write latencies, one for the
+    # eight bursts holding every address slot and one for the bursts of a draining job queued
+    # behind them (81 buffered beats and 19 cycles of pipeline), or at short latencies for the
+    # teardown of a killed job (its reads and the staging walk). Fifteen records in order then
+    # take four rounds of a latency, each slot being freed by its record's B response, plus 30
+    # cycles a round, two more descriptor fetches of 22 cycles and 8 cycles to the irq pin.
+    first_records = max(2 * latency + 100, 504)
+    return first_records + 4 * latency + 142
+
+
+# ABORT_ALL_LATENCIES (write-response latencies, comma-separated), ABORT_ALL_TRIALS (per latency) and
+# ABORT_ALL_CASES set up a sweep. The regression runs the target latency alone, and make rate adds
+# 1,500 cycles. Trials take the cases in turn: the running jobs and small queued jobs of "ring",
+# the random jobs of "mixed" aborted 500 to 5,000 cycles after the hand-over, and "draining", whose
+# oldest job is aborted once it has ended and waits with a burst for the writer's address slots.
+@cocotb.test(timeout_time=10000, timeout_unit="ms")
 async def test_abort_all_full_ring_rate(dut):
     env = await orc.make_env(dut, "test_abort_all_full_ring_rate", irq=orc.IRQ_IDLE)
     latencies = [int(item) for item in os.environ.get("ABORT_ALL_LATENCIES", str(TARGET_LATENCY)).split(",")]
     trials = int(os.environ.get("ABORT_ALL_TRIALS", "9"))
-    assert trials > 0 and latencies, "no abort-all trial to run"
+    cases = os.environ.get("ABORT_ALL_CASES", ",".join(CASES)).split(",")
+    assert trials > 0 and latencies and set(cases) <= set(CASES), "no abort-all trial to run"
     peaks = WritePeaks(env)
     worst = {}
     for latency in latencies:
-        figures = []
+        figures = {case: [] for case in cases}
         for trial in range(trials):
-            delay = trial * 3000 // trials + env.rng.randrange(300)
-            label = f"{latency}-cycle writes, abort {delay} cycles after the first output"
-            figures.append(await full_ring_trial(env, peaks, latency, delay, label))
-        worst[latency] = max(figures)
+            case = cases[trial % len(cases)]
+            turn = trial // len(cases)
+            if case == "ring":
+                turns = -(-trials // len(cases))
+                order = turn * 3000 // turns + env.rng.randrange(300)
+                label = f"{latency}-cycle writes, abort {order} cycles after the first output"
+            elif case == "mixed":
+                order = env.rng.randint(500, 5000)
+                label = f"{latency}-cycle writes, mixed jobs, abort {order} cycles after the hand-over"
+            else:
+                order = 0
+                label = f"{latency}-cycle writes, abort with the oldest job draining, trial {turn}"
+            cycles = await full_ring_trial(env, peaks, latency, case, order, label)
+            print(f"TRIAL abort-all {case} {latency} {cycles}", flush=True)
+            figures[case].append(cycles)
+        every = [cycles for case in cases for cycles in figures[case]]
+        worst[latency] = max(every)
+        detail = ", ".join(f"{case} {max(figures[case])}" for case in cases if figures[case])
         print(f"RATE abort-all idle, full ring, {latency}-cycle write responses {worst[latency]} cycles, "
-              f"worst of {trials} from {min(figures)} (target {TARGET_CYCLES} at {TARGET_LATENCY})", flush=True)
+              f"worst of {trials} from {min(every)} ({detail}), bound {idle_bound(latency)}, "
+              f"margin {idle_bound(latency) - worst[latency]} (target {TARGET_CYCLES} at {TARGET_LATENCY})",
+              flush=True)
 
-    # the crossing is the last latency of the sweep before the first miss
-    reached = 0
-    for latency in sorted(worst):
-        if worst[latency] > TARGET_CYCLES:
-            break
-        reached = latency
-    if len(worst) > 2:
-        print(f"RATE abort-all idle, full ring, target met up to {reached}-cycle write responses "
-              f"of {sorted(worst)}", flush=True)
+    reached = max(latency for latency in range(TARGET_CYCLES) if idle_bound(latency) <= TARGET_CYCLES)
+    print(f"RATE abort-all idle, full ring, the bound meets the target up to {reached}-cycle write responses",
+          flush=True)
+    over = {latency: cycles for latency, cycles in worst.items() if cycles > idle_bound(latency)}
+    assert not over, f"abort-all idle times above the bound: {over}"
     if TARGET_LATENCY in worst:
         assert worst[TARGET_LATENCY] <= TARGET_CYCLES, \
             f"abort-all on a full ring took {worst[TARGET_LATENCY]} cycles to idle"
