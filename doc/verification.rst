@@ -1060,19 +1060,65 @@ is 0.8 runs per cycle. The output starts on a 4 KiB page, so every burst but the
 beats, and the rate is taken from the first W handshake of the second output burst to the
 first of the last one. The model's output is compared with the encoder's values as well.
 
-``test_abort_all_full_ring_rate`` hands fifteen ring slots to the block, four long jobs that
-are running and eleven queued, and writes abort-all at nine moments up to about 3,300 cycles
-after the first output write. It measures the cycles from the abort-all write to
-``IRQ_STATUS.IDLE``, checks one record per job in order and runs a byte-exact job after
-each trial. The regression runs it at 150-cycle write responses, and ``make rate`` adds
-1,500 cycles. ``ABORT_ALL_LATENCIES`` and ``ABORT_ALL_TRIALS`` set a sweep. A job slot is
-freed only on its record's B response, so at most four records are outstanding and the
-fifteen records take four rounds of the write-response latency. A sweep of 18 trials per
-latency met 4,000 cycles up to 764-cycle write responses (3,998) and missed it from 765
-(4,006).
+``test_abort_all_full_ring_rate`` fills the ring with fifteen slots and writes abort-all.
+Its trials take three cases in turn. In the first, four long jobs are running and eleven
+short ones are queued, and the abort comes at one of several moments up to about 3,300
+cycles after the first output write. In the second, fifteen random jobs of 5,000 to 20,000
+values of mixed run types, widths and signs (zlib chunks and filter modes where the build has
+them) are aborted 500 to 5,000 cycles after the hand-over. In the third, the oldest job has
+page-aligned output of 8\ *k* + 1 or 8\ *k* + 2 bursts and is aborted once it has ended
+with a burst waiting for a write address slot. Each trial measures the cycles from the
+abort-all write to ``IRQ_STATUS.IDLE``, checks one record per job in order and runs a
+byte-exact job afterwards. The regression runs nine trials at 150-cycle write responses,
+and ``make rate`` runs 18 at 150 and at 1,500 cycles. ``ABORT_ALL_LATENCIES``,
+``ABORT_ALL_TRIALS`` and ``ABORT_ALL_CASES`` set a sweep.
+
+With every ready high, 150-cycle reads and write responses after *L* cycles, the time to
+idle is bounded by 4\ *L* + 142 + max(2\ *L* + 100, 504) cycles, which is 6\ *L* + 242
+from *L* = 202. Every trial is checked against this bound. Its terms are these:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Term
+     - Cycles
+     - Cause
+   * - write address slots
+     - *L* + 100
+     - The writer has eight address slots, shared by every burst and record, and a slot
+       returns only on its B response. The 100 cycles cover the 81 beats that can be
+       buffered (two output halves, two bitmap halves and a record) and the writer's
+       pipeline.
+   * - a draining job's last bursts
+     - *L*
+     - Abort-all kills active jobs only. A job that has passed its end of job finishes
+       normally, so its last buffered bursts wait for address slots and then for their
+       own responses before its slot retires.
+   * - teardown of a killed job
+     - 504, in place of the two terms above when larger
+     - A killed slot stays busy until its reads in flight (up to 256 beats after the read
+       latency) and its staging pages (a walk of up to 64 pages) are released.
+   * - record rounds
+     - 3 (*L* + 30)
+     - Records leave in submission order and a job slot is freed on its record's B
+       response, so the fifteen records take four rounds of four slots. Each of the first
+       three takes a record's response and a descriptor fetch from the ring.
+   * - the last round's fetches
+     - 2 × 22
+     - Descriptors are fetched one at a time.
+   * - the last record and the interrupt
+     - *L* + 8
+     - The last record's response, the free pointer, ``table_idle`` and the
+       ``IRQ_STATUS`` and ``irq`` registers.
+
+The bound meets the 4,000-cycle target up to *L* = 626. It holds only while no AXI4-Lite
+access reaches the ring words during the abort. A sweep of 27 trials per latency (nine of
+each case) in the build with ``INF_ENABLE=0`` and ``FLT_ENABLE=0`` and in the default build
+came within 291 cycles of the bound at every latency from 500 to 1,500 cycles, and the
+draining case set the worst figure at each of them.
 
 The figures below were measured on the present RTL with
-``make -C dv/tb rate RTL_COVERAGE=0 JOBS=2``.
+``make rate``.
 
 .. list-table::
    :header-rows: 1
@@ -1115,7 +1161,7 @@ The figures below were measured on the present RTL with
      - 591, 182
    * - abort-all to idle, full ring, 150 / 1,500-cycle write responses
      - 4,000 cycles at 150
-     - 938 / 7,654
+     - 938 / 8,951 (bound 1,246 / 9,242)
 
 A patched-base run costs 35 cycles in hw_hdr, the limit of the budget and one above its
 34-cycle aim. End to end the patched-base rate at 32-bit output is 0.914 beats per cycle,

@@ -86,8 +86,8 @@ write-response latency with every ready high, and the inflate unit's by
 | inflate unit, eight engines | 48 chunks of 16 KiB of RLEv2 streams, zlib level 6, ratio 1.7 | >= 6 bytes/cycle | 8.86 |
 | failed job's record after detection | read error on bursts 1, 6 and 20 of a job, three jobs behind | <= 4,000 cycles | 182 |
 | abort-all to idle | eight jobs (one zlib) submitted together, abort at 300, 1,500 and 4,000 cycles | <= 4,000 cycles | 591 |
-| abort-all to idle, full ring | fifteen slots (four running, eleven queued), nine abort moments | <= 4,000 cycles | 938 |
-| abort-all to idle, full ring, 1,500-cycle write responses | the same | reported | 7,654 (listed) |
+| abort-all to idle, full ring | fifteen slots: four running and eleven queued, fifteen random jobs, or an oldest job draining; 18 trials | <= 4,000 cycles | 938 (bound 1,246) |
+| abort-all to idle, full ring, 1,500-cycle write responses | the same | reported | 8,951 (bound 9,242, listed) |
 
 Coverage of `rtl/` from `make coverage`, merged over the 197 top-level runs of the four
 builds and the six unit testbenches (hw_stg, hw_hdr, hw_inf, hw_dec, hw_chk, hw_flt) of the
@@ -194,7 +194,7 @@ Traces and full reasons are in *Headwater-ORC implementation* (Layout, Gate leve
 - The logic of the unit top files beside their instances (about 4,700 gates and 760 flops) is in no partition and is timed only before layout in `make synth`, because each top file is mostly wiring.
 - Fifteen partitions laid out earlier with the former budgets (900 ps on both sides, 100 ps hold credit) are not counted, because those budgets did not add up at a join.
 - `make rate` fails `test_rate_repeat_w64`: 64-bit short repeats of the random 3-to-10 mix reach 0.9996 runs per cycle (8,128 runs in 8,131 cycles) against the port bound of 1.0, because a streak of nine- and ten-value runs fills the packer's two-beat accumulator.
-- Abort-all on a full ring (fifteen slots, four jobs running) takes up to 7,670 cycles to idle with 1,500-cycle write responses (18 trials) and meets 4,000 cycles only up to 764-cycle responses, because a slot is freed on its record's B response, so at most four records are outstanding and the fifteen in-order records take four rounds of the latency; the target is met at 150 cycles (938).
+- Abort-all on a full ring is bounded by 6 L + 242 cycles with L-cycle write responses (from L = 202), so it meets 4,000 cycles only up to 626-cycle responses (8,951 seen at 1,500, 18 trials), because a draining job's last bursts wait one latency for the writer's eight address slots and one for their responses, and the fifteen in-order records then take four rounds of the latency, a slot being freed on its record's B response; at 150 cycles it takes 938 (bound 1,246).
 - A patched-base run costs 35 cycles in hw_hdr, one above the aim, so its 32-bit rate clears the target by 1.5%.
 - Netlists are simulated with each cell inlined from its model, because 1.39 million instances of an earlier netlist did not compile in 8 GB.
 - Netlist `m_axi_wlast` and strobe-low bytes are x with no beat offered, because the write FIFO is not reset.
