@@ -91,8 +91,9 @@ Port budgets
 ------------
 
 Every join between two partitions is given one arrival time, set in ``syn/constraint.sdc``.
-The driver's output must arrive by then and the receiver's input assumes it, so the two
-budgets add up to the 3,000 ps period and every join composes at the slow corner. At the
+The driver's output must arrive by then and the receiver's input assumes it, so a path from
+a register of one partition to a register of the next is held to the 3,000 ps period at the
+slow corner. A path that passes through a partition within the cycle is not (below). At the
 fast corner every output must arrive no earlier than 20 ps, which is the credit every input
 takes for hold. A flop's clock-to-output delay at the BC corner is 27 ps or more, even
 unloaded, so an output that comes straight from a flop meets it without hold cells.
@@ -140,52 +141,145 @@ and ``dec_queue`` stopped at the flow's limit of new buffers with 547 and 1,022 
 pins failing (-47.7 and -52.6 ps before repair).
 
 Any other path from an input to an output of a partition has no share of the period left. In
-the partition's own run it is held to 1,000 ps between its ports, and the whole chain is
-timed in the full-design synthesis, where the joined netlist has no port budget. That check
-is made before layout only.
+the partition's own run it is held to 1,000 ps between its ports. Such paths join into chains
+that run through one to three partitions within a cycle, and the partition runs together
+allow a chain 1,500 ps at each end and 1,000 ps in every partition it passes, up to 6,000 ps
+against the 3,000 ps period. For example, ``rd_req_busy`` is logic on the held-request flags of
+``hw_job_rd_req``, ``hw_job_rd_land`` passes it to ``rd_busy``, ``hw_job_slots`` turns that
+into ``table_idle``, and ``hw_job_regs`` takes it to the ``STATUS`` read data and
+``idle_reached`` (5,000 ps). The bitmap reader's handshake goes from the token slice through
+``hw_flt_sel`` (``dv_count``, ``dv_row`` and ``dv_slot`` to ``bmi_straddle`` and
+``bmi_slot``), ``hw_flt_bmi`` (``bmi_hit``) and ``hw_flt_sel`` again (``bmi_done``) into
+``hw_flt_bmi`` (6,000 ps). Other chains pass through the staging read path (``hw_stg_rd``,
+``hw_stg_ram``, ``hw_stg_page``), ``hw_hdr_parse``, ``hw_inf_copy``, ``hw_dec_check`` and the
+job table. A chain is timed whole only in the full-design synthesis, where the joined
+netlist has no port budget and every path meets 3.0 ns. That check is made before layout
+only, so the layout of the partitions does not show that such a chain meets the period.
 
-The partitions with logic at their ports were synthesized with these budgets and timed with
-``make -C syn ports``. Their worst port paths at the slow corner, before layout, are these:
+Every partition was synthesized with these budgets by ``make -C syn unit`` and timed with
+``make -C syn ports`` on the present RTL. The 28 partitions with a path from an input to an
+output have these worst port paths at the slow corner, before layout, and the other 22 have
+none:
 
 .. list-table::
    :header-rows: 1
 
-   * - Module
+   * - Partition
      - Port to port (ps)
      - Port to register (ps)
      - Register to port (ps)
-   * - hw_chk_walk
-     - +407.5 (``bt_pop``)
-     - +1,036.9
-     - +347.9 (``rq_discard``)
-   * - hw_chk_rd
-     - +845.2 (``rd_data_ready``)
-     - +936.8
-     - +149.8 (``bt_tag``)
-   * - hw_chk_pack
+   * - ``chk_pack``
      - +869.4 (``pk_push``)
      - +1,003.4
-     - +309.7 (``pk_rot_busy``)
-   * - hw_job_slots
-     - +810.8 (``table_idle``)
-     - +1,059.3
-     - +453.9 (``job_kill``)
-   * - hw_job_rd_land
-     - +816.8 (``rd_busy``)
-     - +312.7
-     - +853.9
-   * - hw_flt_sel
+     - +309.7
+   * - ``chk_rd``
+     - +845.2 (``rd_data_ready``)
+     - +936.8
+     - +149.8
+   * - ``chk_walk``
+     - +407.5 (``bt_pop``)
+     - +1,036.9
+     - +347.9
+   * - ``dec_check``
+     - +458.2 (``drop``)
+     - +849.9
+     - +1,073.2
+   * - ``dec_seq``
+     - +459.4 (``issue``)
+     - +1,056.9
+     - +929.1
+   * - ``flt_bmi``
+     - +607.2 (``bmi_span``)
+     - +545.9
+     - +1,136.3
+   * - ``flt_bmo``
+     - +628.4 (``bm_ready``)
+     - +1,152.3
+     - +1,062.8
+   * - ``flt_compact``
+     - +558.7 (``sl_ready``)
+     - +698.4
+     - +999.7
+   * - ``flt_pack``
+     - +504.2 (``bt_rows``)
+     - +801.8
+     - +1,001.8
+   * - ``flt_sel``
      - +434.8 (``bmi_take``)
      - +853.8
      - +921.6
-   * - hw_inf_decode
-     - none
-     - +466.7
-     - +1,170.8
-   * - hw_dec_merge
-     - none
-     - +902.8
-     - +1,375.5
+   * - ``hdr_parse``
+     - +250.8 (``win_consume``)
+     - +577.7
+     - +664.6
+   * - ``hdr_patch``
+     - +617.6 (``patch_ending``)
+     - +1,040.2
+     - +64.1
+   * - ``hdr_unpack``
+     - +633.5 (``wr_en``)
+     - +1,036.2
+     - +1,027.2
+   * - ``hdr_window``
+     - +769.4 (``win_eoj``)
+     - +716.6
+     - +590.1
+   * - ``inf_copy``
+     - +493.6 (``cp_out_data``)
+     - +697.0
+     - +595.5
+   * - ``inf_line``
+     - +694.0 (``ln_last_pushed``)
+     - +877.1
+     - +937.4
+   * - ``job_fetch``
+     - +422.6 (``fetch_alloc_aborted``)
+     - +1,012.4
+     - +845.2
+   * - ``job_rd_land``
+     - +816.8 (``rd_busy``)
+     - +312.7
+     - +853.9
+   * - ``job_rd_req``
+     - +132.3 (``rd_alloc_set``)
+     - +807.8
+     - +504.1
+   * - ``job_regs``
+     - +579.4 (``fetch_ram_grant``)
+     - +1,009.5
+     - +982.6
+   * - ``job_slots``
+     - +810.8 (``table_idle``)
+     - +1,059.3
+     - +453.9
+   * - ``job_wr``
+     - +309.4 (``rec_ready``)
+     - +658.6
+     - +815.8
+   * - ``stg_oq``
+     - +394.7 (``oq_slot_busy_next``)
+     - +842.6
+     - +773.5
+   * - ``stg_out``
+     - +563.9 (``out_slot_busy_next``)
+     - +1,064.5
+     - +759.7
+   * - ``stg_page``
+     - +585.6 (``pg_walk_next``)
+     - +1,103.3
+     - +890.8
+   * - ``stg_ram``
+     - +703.9 (``ram_rd_check``)
+     - +784.2
+     - +1,082.5
+   * - ``stg_rd``
+     - +434.4 (``rd_issue_r0``)
+     - +883.3
+     - +844.5
+   * - ``stg_wr``
+     - +570.1 (``wr_alloc_a``)
+     - +634.3
+     - +946.4
 
 Every input is driven by a ``BUFx2_ASAP7_75t_R`` and every output carries 5 fF. The budgets
 are taken from the clock as it arrives at the partition's registers, with the clock pin of

@@ -140,13 +140,14 @@ endpoints.
 | total | 1,317,999 | 343 | +681.6 |
 
 Layout by `make -C syn pnr-<partition>`, the steps of `make pnr`, at 3.0 ns with the port
-budgets of *Headwater-ORC implementation* (Port budgets), which add up to the period at
-every join. The 50 partitions of `syn/Makefile` hold every module of hw_orc, each at its
-size in the design; only the logic of the unit top files beside their instances (about
-4,700 gates and 760 flops, listed in that document) is in no partition and is timed in
-`make synth` alone. The target of slack >= 0 at both corners, with every net routed and no
-routing violation, is met in 21 of the 22 partitions laid out. `hdr_rbuf` did not lay out
-and 27 are not laid out (listed).
+budgets of *Headwater-ORC implementation* (Port budgets), which hold a path from a register
+of one partition to a register of the next to the period. A path that passes through
+partitions within the cycle is timed whole only in `make synth` (listed). The 50 partitions
+of `syn/Makefile` hold every module of hw_orc, each at its size in the design; only the
+logic of the unit top files beside their instances (about 4,700 gates and 760 flops, listed
+in that document) is in no partition and is timed in `make synth` alone. The target of
+slack >= 0 at both corners, with every net routed and no routing violation, is met in 21 of
+the 22 partitions laid out. `hdr_rbuf` did not lay out and 27 are not laid out (listed).
 
 | Partition | Cells | WC setup (ps) | WC hold (ps) | BC setup (ps) | BC hold (ps) | Minutes |
 | --- | --- | --- | --- | --- | --- | --- |
@@ -192,6 +193,7 @@ Traces and full reasons are in *Headwater-ORC implementation* (Layout, Gate leve
 - `hdr_rbuf` did not lay out, because it was congested in global routing at 40% utilization and 36 hold buffers found no site at 20%.
 - `hdr_window` (64,368 cells) and `hdr_patch` (49,317) are partitions above the 40,000-cell aim, because no parameter reduces them.
 - The logic of the unit top files beside their instances (about 4,700 gates and 760 flops) is in no partition and is timed only before layout in `make synth`, because each top file is mostly wiring.
+- Paths that pass through partitions within a cycle are timed whole only before layout, in `make synth`, because each partition run gives such a path 1,000 ps between its ports on top of 1,500 ps at each end, up to 6,000 ps in all; 28 partitions have input-to-output logic (for example `rd_req_busy` through `hw_job_rd_land` and `hw_job_slots` into `hw_job_regs`, and the bitmap reader's handshake between `hw_flt_sel` and `hw_flt_bmi`).
 - Fifteen partitions laid out earlier with the former budgets (900 ps on both sides, 100 ps hold credit) are not counted, because those budgets did not add up at a join.
 - `make rate` fails `test_rate_repeat_w64`: 64-bit short repeats of the random 3-to-10 mix reach 0.9996 runs per cycle (8,128 runs in 8,131 cycles) against the port bound of 1.0, because a streak of nine- and ten-value runs fills the packer's two-beat accumulator.
 - Abort-all on a full ring is bounded by 6 L + 242 cycles with L-cycle write responses (from L = 202), so it meets 4,000 cycles only up to 626-cycle responses (8,951 seen at 1,500, 18 trials), because a draining job's last bursts wait one latency for the writer's eight address slots and one for their responses, and the fifteen in-order records then take four rounds of the latency, a slot being freed on its record's B response; at 150 cycles it takes 938 (bound 1,246).
