@@ -91,10 +91,10 @@ write-response latency with every ready high, and the inflate unit's by
 
 Coverage of `rtl/` from `make coverage`, merged over the 197 top-level runs of the four
 builds and the six unit testbenches (hw_stg, hw_hdr, hw_inf, hw_dec, hw_chk, hw_flt) of the
-last `.ci/run` (1,781 s beside a full synthesis, two layouts and `make rate`), in which 150
-model tests, 68 unit tests and 197 top-level tests passed with the bound checkers on every handshake, FIFO and skid slice. The target is 90% of lines and
-of branches in every unit and every cover point of the test plan hit, and every one was
-hit. Five checker covers are not (listed).
+last `.ci/run` (830 s), in which 150 model tests, 68 unit tests and 197 top-level tests
+passed with the bound checkers on every handshake, FIFO and skid slice. The target is 90% of
+lines and of branches in every unit and every cover point of the test plan hit, and every
+one was hit. Five checker covers are not (listed).
 
 | Unit | Lines | Branches |
 | --- | --- | --- |
