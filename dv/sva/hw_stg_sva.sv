@@ -194,9 +194,10 @@ module hw_stg_sva #(
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(pl_ready));
   a_pl_absent :
   assert property (@(posedge clk) disable iff (!rst_n) (pl_ready >> (ENGINES + 1)) == '0);
+  // the parser withdraws the entry of a killed job without a handshake
   a_oq_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) oq_valid && !oq_ready |=>
-      oq_valid && $stable(
+  assert property (@(posedge clk) disable iff (!rst_n)
+      oq_valid && !oq_ready && !job_kill[oq_slot] |=> oq_valid && $stable(
       {oq_slot, oq_producer, oq_eoj, oq_hdr_off}
   ));
   a_oq_producer :

@@ -61,6 +61,7 @@ module hw_stg_formal (
   logic [             PRODUCERS-1:0]                    producer_open_q;
   logic                                                 harness_ok;
   logic                                                 oq_waiting_q;
+  logic                                                 oq_withdrawn_q;
   logic [     HW_SLOT_W+HW_PROD_W:0]                    oq_held_q;
   logic [             PRODUCERS-1:0]                    pl_waiting_q;
   logic [             PRODUCERS-1:0][HW_LINE_BYTES_W:0] pl_held_q;
@@ -166,11 +167,12 @@ module hw_stg_formal (
   l_harness :
   assert property (@(posedge clk) disable iff (!rst_n) harness_ok);
 
-  // last cycle of each handshake
+  // last cycle of each handshake, where a waiting entry of a killed slot may leave unaccepted
   always_ff @(posedge clk) begin
-    oq_waiting_q <= rst_n && oq_valid && !oq_ready;
-    oq_held_q    <= {oq_slot, oq_producer, oq_eoj};
-    kill_busy_q  <= {SLOTS_USED{rst_n}} & job_kill[SLOTS_USED-1:0] & stg_busy[SLOTS_USED-1:0];
+    oq_waiting_q   <= rst_n && oq_valid && !oq_ready && !job_kill[oq_slot];
+    oq_withdrawn_q <= rst_n && oq_valid && !oq_ready && job_kill[oq_slot];
+    oq_held_q      <= {oq_slot, oq_producer, oq_eoj};
+    kill_busy_q    <= {SLOTS_USED{rst_n}} & job_kill[SLOTS_USED-1:0] & stg_busy[SLOTS_USED-1:0];
     for (int p = 0; p < PRODUCERS; p++) begin
       pl_waiting_q[p] <= rst_n && pl_valid[p] && !pl_ready[p];
       pl_held_q[p]    <= {pl_bytes[p*HW_LINE_BYTES_W+:HW_LINE_BYTES_W], pl_last[p]};
@@ -217,5 +219,9 @@ module hw_stg_formal (
           !pl_valid[p] || (pl_bytes[p*HW_LINE_BYTES_W+:HW_LINE_BYTES_W] == HW_LINE_BYTES) || pl_last[p]);
     end
   endgenerate
+
+  // withdrawn entry
+  c_oq_withdrawn :
+  cover property (@(posedge clk) disable iff (!rst_n) oq_withdrawn_q && !oq_valid);
 
 endmodule

@@ -125,6 +125,9 @@ class Harness:
         self.kill = 0
         self.cycle = 0
         self.oq_current = None
+        self.oq_wait = 0
+        self.oq_gap = False
+        self.withdrawn = 0
         self.slot_jobs = {s: deque() for s in range(SLOTS)}
         self.min_free = PAGES
         self.max_held_by_non_head = 0
@@ -172,6 +175,9 @@ class Harness:
     def oq_pick(self):
         if self.oq_current is not None:
             return self.oq_current
+        if self.oq_gap:
+            self.oq_gap = False
+            return None
         while self.stream:
             entry = self.stream[0]
             if entry.job.killed:
@@ -187,7 +193,7 @@ class Harness:
             return entry
         return None
 
-    async def run(self, max_cycles, kill_at=None, kill_job=None, sb_hold=0):
+    async def run(self, max_cycles, kill_at=None, kill_job=None, sb_hold=0, kill_wait=None):
         dut = self.dut
         killing = False
         busy_low = 0
@@ -203,6 +209,17 @@ class Harness:
                 and self.cycle == kill_at
                 and self.slot_jobs[kill_job.slot]
                 and self.slot_jobs[kill_job.slot][0] is kill_job
+            ):
+                self.start_kill(kill_job)
+                killing = True
+
+            # or once an entry of the job has waited kill_wait cycles on a full queue
+            if (
+                kill_wait is not None
+                and not kill_job.killed
+                and self.oq_current is not None
+                and self.oq_current.job is kill_job
+                and self.oq_wait >= kill_wait
             ):
                 self.start_kill(kill_job)
                 killing = True
@@ -244,11 +261,22 @@ class Harness:
             await ReadOnly()
             free = int(dut.pg_free_count.value)
             self.min_free = min(self.min_free, free)
-            if entry is not None and int(dut.oq_ready.value):
-                entry.pushed_done = True
-                entry.live = not ((self.kill >> entry.job.slot) & 1)
-                self.stream.popleft()
-                self.oq_current = None
+            # as in the parser, a killed slot's entry leaves at the next edge, taken or not, and
+            # no entry is offered in the cycle after a withdrawal
+            if entry is not None:
+                oq_ready = int(dut.oq_ready.value)
+                entry_killed = (self.kill >> entry.job.slot) & 1
+                if oq_ready or entry_killed:
+                    if not oq_ready:
+                        self.withdrawn += 1
+                        self.oq_gap = True
+                    entry.pushed_done = True
+                    entry.live = not entry_killed
+                    self.stream.popleft()
+                    self.oq_current = None
+                    self.oq_wait = 0
+                else:
+                    self.oq_wait += 1
             ready = int(dut.pl_ready.value)
             for producer in presented:
                 if (ready >> producer.index) & 1:
@@ -536,6 +564,30 @@ async def test_kill_at_head(dut):
 
 
 @cocotb.test()
+async def test_kill_waiting_entry(dut):
+    """an entry waiting on a full queue is withdrawn when its slot is killed; the other jobs stay exact"""
+    rng = random.Random(11)
+    harness = Harness(dut, 11, sb_ready_rate=0.7, oq_rate=1.0)
+    await harness.reset()
+    first = make_job(rng, "first", 0, 20, max_len=300)
+    second = make_job(rng, "second", 1, 20, max_len=300)
+    victim = make_job(rng, "victim", 2, 40, max_len=300, empty_rate=0.0)
+    after = make_job(rng, "after", 3, 6, max_len=2000)
+    reuse = make_job(rng, "reuse", 2, 4, max_len=2000)
+    for job in (first, second, victim, after, reuse):
+        harness.add_job(job)
+
+    # sb stays stalled until long after the kill, so the queue is still full when the entry leaves
+    await harness.run(200000, kill_job=victim, kill_wait=5, sb_hold=600)
+    assert harness.withdrawn == 1, f"{harness.withdrawn} entries withdrawn, expected one"
+    assert victim.killed and victim.released, "kill of the waiting entry's slot never released"
+    assert not victim.beats, f"{len(victim.beats)} beats of the killed job delivered"
+    harness.check()
+    dut._log.info(f"PASS waiting entry withdrawn on a kill, {harness.beat_count} beats of the other jobs exact")
+    await harness.settle()
+
+
+@cocotb.test()
 async def test_empty_pool(dut):
     """the pool drains to the head reserve and to zero while the head keeps moving"""
     rng = random.Random(6)
@@ -604,6 +656,7 @@ async def test_random_kills(dut):
     """rounds of random jobs, each with one job killed at a random time, without reset between rounds"""
     rng = random.Random(8)
     first = True
+    withdrawn = 0
     for round_index in range(6):
         harness = Harness(dut, 100 + round_index, sb_ready_rate=rng.choice([0.3, 0.7, 1.0]))
         if first:
@@ -619,6 +672,8 @@ async def test_random_kills(dut):
         await harness.run(400000, kill_at=rng.randrange(20, 1500), kill_job=victim)
         harness.check()
         await harness.settle()
+        withdrawn += harness.withdrawn
+    dut._log.info(f"COVER entries withdrawn on a kill: {withdrawn}")
     dut._log.info("PASS random kills")
 
 
