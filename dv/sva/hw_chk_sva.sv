@@ -136,10 +136,10 @@ module hw_chk_sva #(
   a_credit_bound :
   assert property (@(posedge clk) disable iff (!rst_n) pk_credit <= 3'd4);
 
-  // inflate tickets
+  // inflate tickets, held through a kill because the engine must close the chunk
   a_tk_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      tk_valid && !tk_ready && !job_kill[tk_slot] |=>
+      tk_valid && !tk_ready |=>
       tk_valid && $stable(
       tk_engine
   ) && $stable(
