@@ -11,6 +11,8 @@ module hw_dec_sva (
     input wire [63:0] rc_delta,
     input wire rc_fixed,
     input wire rc_eoj,
+    input wire [31:0] rc_soff,
+    input wire [39:0] rc_doff,
     input wire rb_rd_en,
     input wire rb_rd_half,
     input wire rb_release,
@@ -67,14 +69,12 @@ module hw_dec_sva (
 
   wire [31:0] dv_limit = job_count[dv_slot*32+:32];
 
-  // run commands from the parser
-  // a command of a killed slot may be withdrawn
+  // run commands held unless killed
   rc_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) rc_valid && !rc_ready |=> job_kill[$past(
-      rc_slot
-  )] || (rc_valid && $stable(
-      {rc_slot, rc_type, rc_len, rc_half, rc_first, rc_delta, rc_fixed, rc_eoj}
-  )));
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rc_valid && !rc_ready && !job_kill[rc_slot] |=> rc_valid && $stable(
+      {rc_slot, rc_type, rc_len, rc_half, rc_first, rc_delta, rc_fixed, rc_eoj, rc_soff, rc_doff}
+  ));
 
   rc_length :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -172,13 +172,12 @@ module hw_dec_sva (
   assert property (@(posedge clk) disable iff (!rst_n)
     step_valid |-> !(op_valid_s1 && op_patched_s1 && (look_half_s1 == step_half)));
 
-  // decoded values, a killed job's token may be withdrawn or left for the filter to discard
+  // decoded values, a killed job's token is still offered and left for the filter to discard
   dv_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-    dv_valid && !dv_ready |=>
-      job_kill[dv_slot] || (dv_valid && $stable(
+    dv_valid && !dv_ready |=> dv_valid && $stable(
       {dv_data, dv_count, dv_row, dv_slot, dv_eoj}
-  )));
+  ));
 
   dv_shape :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -291,6 +290,8 @@ bind hw_dec hw_dec_sva u_sva (
     .rc_delta        (rc_delta),
     .rc_fixed        (rc_fixed),
     .rc_eoj          (rc_eoj),
+    .rc_soff         (rc_soff),
+    .rc_doff         (rc_doff),
     .rb_rd_en        (rb_rd_en),
     .rb_rd_half      (rb_rd_half),
     .rb_release      (rb_release),

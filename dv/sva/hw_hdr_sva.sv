@@ -56,25 +56,18 @@ module hw_hdr_sva (
     input wire [4:0] slot_cmds_total
 );
 
-  `include "hw_orc_defs.vh"
   `include "hw_err.vh"
   `include "hw_tok.vh"
 
   localparam SVA_WIN_BYTES = 8'd192;
   localparam SVA_CMD_DEPTH = 3'd4;
 
-  reg [HW_SLOT_W-1:0] sva_rc_slot_q;
-
-  always @(posedge clk) begin
-    sva_rc_slot_q <= rc_slot;
-  end
-
-  // run commands hold until accepted, unless their slot is killed
+  // run commands hold until accepted, and the slice drops one whose slot is killed
   a_rc_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-    rc_valid && !rc_ready |=> job_kill[sva_rc_slot_q] || (rc_valid && $stable(
+    rc_valid && !rc_ready && !job_kill[rc_slot] |=> rc_valid && $stable(
       {rc_slot, rc_type, rc_len, rc_half, rc_first, rc_delta, rc_fixed, rc_eoj, rc_soff, rc_doff}
-  )));
+  ));
 
   a_rc_len :
   assert property (@(posedge clk) disable iff (!rst_n)

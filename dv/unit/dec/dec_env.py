@@ -73,7 +73,7 @@ class Bench:
         self.stall_cycles = 0
         self.most_queued = 0
         self.kill_places = {"issuing": 0, "mid-run": 0, "queued": 0, "behind a live one": 0,
-                            "list step": 0}
+                            "list step": 0, "on the port": 0, "on the port, ready": 0}
         self.idle_checks = []
 
     async def reset(self, start_clock=True):
@@ -228,13 +228,11 @@ class Bench:
         if self.parse_job is not None and self.parse_job.slot == slot:
             self.parse_job = None
 
-        # a command already on the port may stay there for the first cycle of the kill
+        # a command on the port stays unchanged for the first cycle of the kill, as the hw_hdr
+        # slice leaves it, and goes at the next edge, so hw_dec must drop it on the kill alone
         if self.presented is not None and self.presented[0].slot == slot:
-            if self.rng.random() < 0.5:
-                self.presented = None
-                self.offer.popleft()
-            else:
-                self.presented_killed = True
+            self.presented_killed = True
+            self.kill_places["on the port"] += 1
         self.offer = deque(item for index, item in enumerate(self.offer)
                            if item[0].slot != slot or (index == 0 and self.presented_killed))
 
@@ -331,6 +329,7 @@ class Bench:
         # run command taken
         if int(dut.rc_valid.value) and int(dut.rc_ready.value):
             job, command = self.presented
+            self.kill_places["on the port, ready"] += self.presented_killed
             if not self.kill >> job.slot & 1:
                 self.offer.popleft()
                 self.presented = None
