@@ -6,6 +6,9 @@ module hw_flt_compact_sva (
     input wire sl_ready,
     input wire [1:0] sl_slot,
     input wire [15:0] sl_select,
+    input wire [1023:0] sl_data,
+    input wire [31:0] sl_row,
+    input wire sl_eoj,
     input wire [4:0] selected,
     input wire lo_valid,
     input wire [4:0] lo_count,
@@ -29,10 +32,13 @@ module hw_flt_compact_sva (
   assert property (@(posedge clk) disable iff (!rst_n)
     lo_valid |-> {1'b0, hi_live} == ((17'd1 << lo_count) - 17'd1));
 
+  // both valids are masked with the kill of the entry's slot in the same cycle
   sl_hold :
   assert property (@(posedge clk) disable iff (!rst_n) sl_valid && !sl_ready |=> job_kill[$past(
       sl_slot
-  )] || sl_valid);
+  )] || (sl_valid && $stable(
+      {sl_slot, sl_select, sl_data, sl_row, sl_eoj}
+  )));
 
   pk_hold :
   assert property (@(posedge clk) disable iff (!rst_n) pk_valid && !pk_ready |=> job_kill[$past(
@@ -54,6 +60,9 @@ bind hw_flt_compact hw_flt_compact_sva u_sva (
     .sl_ready (sl_ready),
     .sl_slot  (sl_slot),
     .sl_select(sl_select),
+    .sl_data  (sl_data),
+    .sl_row   (sl_row),
+    .sl_eoj   (sl_eoj),
     .selected (selected),
     .lo_valid (lo_valid_s1),
     .lo_count (lo_count_s1),

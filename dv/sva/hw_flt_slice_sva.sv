@@ -21,22 +21,20 @@ module hw_flt_slice_sva #(
 
   wire [3:0] held_total = {2'd0, held_0} + {2'd0, held_1} + {2'd0, held_2} + {2'd0, held_3};
 
-  // an offered entry stays put until taken, unless its job is killed
+  // every producer gates its valid with the kill of the entry's slot in the same cycle
   in_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    in_valid && !in_ready |=> job_kill[$past(
+  assert property (@(posedge clk) disable iff (!rst_n) in_valid && !in_ready |=> job_kill[$past(
       in_slot
   )] || (in_valid && $stable(
       {in_slot, in_data}
   )));
 
+  // a killed job's head entry is popped at the next edge without out_ready
   out_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-    out_valid && !out_ready |=> job_kill[$past(
-      out_slot
-  )] || (out_valid && $stable(
+    out_valid && !out_ready && !job_kill[out_slot] |=> out_valid && $stable(
       {out_slot, out_data}
-  )));
+  ));
 
   // two entries at most, and the per-slot counts agree with the buffer
   no_overflow :

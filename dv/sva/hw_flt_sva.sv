@@ -51,26 +51,26 @@ module hw_flt_sva #(
   rd_always_ready :
   assert property (@(posedge clk) disable iff (!rst_n) rd_data_ready);
 
+  // the reader withdraws a killed slot's request at the next edge
   rd_req_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-    rd_req_valid && !rd_req_ready |=>
-      job_kill[$past(
-      rd_req_slot
-  )] || (rd_req_valid && $stable(
+    rd_req_valid && !rd_req_ready && !job_kill[rd_req_slot] |=>
+      rd_req_valid && $stable(
       {rd_req_addr, rd_req_beats, rd_req_slot}
-  )));
+  ));
 
   rd_req_shape :
   assert property (@(posedge clk) disable iff (!rst_n)
     rd_req_valid |-> (rd_req_addr[5:0] == 6'd0) && (rd_req_beats >= 5'd1) && (rd_req_beats <= 5'd16) &&
       ({1'b0, rd_req_addr[11:6]} + {2'b0, rd_req_beats} <= 7'd64));
 
+  // a killed job's beat is still offered and leaves at the next edge, taken or not
   bb_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) bb_valid && !bb_ready |=> job_kill[$past(
-      bb_slot
-  )] || (bb_valid && $stable(
+  assert property (@(posedge clk) disable iff (!rst_n)
+    bb_valid && !bb_ready && !job_kill[bb_slot] |=>
+      bb_valid && $stable(
       {bb_data, bb_bytes, bb_slot, bb_eoj}
-  )));
+  ));
 
   bb_shape :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -85,14 +85,13 @@ module hw_flt_sva #(
   rd_req_busy :
   assert property (@(posedge clk) disable iff (!rst_n) rd_req_valid |-> flt_busy[rd_req_slot]);
 
-  // output beats, a killed job's beat may be withdrawn
+  // output beats, dropped like the bitmap beats
   ob_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-    ob_valid && !ob_ready |=>
-      job_kill[$past(ob_slot)] ||
-        (ob_valid && $stable(
+    ob_valid && !ob_ready && !job_kill[ob_slot] |=>
+      ob_valid && $stable(
       {ob_data, ob_bytes, ob_slot, ob_eoj, ob_values, ob_rows}
-  )));
+  ));
 
   ob_shape :
   assert property (@(posedge clk) disable iff (!rst_n)
