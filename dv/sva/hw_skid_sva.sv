@@ -12,7 +12,7 @@ module hw_skid_sva #(
     input wire             spare_valid
 );
 
-  // an offered beat stays put until taken or flushed
+  // held until taken, and an instance that drops a killed entry raises out_ready for it
   out_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
     out_valid && !out_ready |=> out_valid && $stable(
