@@ -103,7 +103,7 @@ module hw_inf_sva (
       assert property (@(posedge clk) disable iff (!rst_n)
           en_idle[e] |-> !rd_req_valid[e] && !pl_valid[e] && !en_err_valid[e]);
 
-      // read requests
+      // read requests, held through a kill because the fetch never withdraws one
       a_rd_hold :
       assert property (@(posedge clk) disable iff (!rst_n)
           rd_req_valid[e] && !rd_req_ready[e] |=> rd_req_valid[e] && $stable(
@@ -119,7 +119,7 @@ module hw_inf_sva (
       assert property (@(posedge clk) disable iff (!rst_n)
           rd_req_valid[e] |-> {1'b0, rd_req_addr[e*40+6+:6]} + {2'b00, rd_req_beats[e*5+:5]} <= 7'd64);
 
-      // staging lines
+      // staging lines, held through a kill because a killed chunk still ends with a line
       a_pl_hold :
       assert property (@(posedge clk) disable iff (!rst_n)
           pl_valid[e] && !pl_ready[e] |=> pl_valid[e] && $stable(

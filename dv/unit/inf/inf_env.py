@@ -164,6 +164,8 @@ class InfEnv:
         self.idle = 0
         self.ticket = None
         self.requests = [deque() for _ in range(ENGINES)]
+        self.request_owner = [None] * ENGINES
+        self.req_hold = 0
         self.reads_in_use = 0
         self.reads_by_slot = [0] * SLOTS
         self.read_offer = 0
@@ -175,6 +177,7 @@ class InfEnv:
         self.progress = 0
         self.first_ticket = None
         self.last_close = None
+        self.monitors = []
         self.cover = dict(engines_open=0, landing=0, line_stalls=0, data_stalls=0, req_stalls=0,
                           errors=0, repeat_errors=0, kills=0, killed_chunks=0, duplicate_beats=0)
 
@@ -328,7 +331,7 @@ class InfEnv:
 
     def read_step(self):
         dut = self.dut
-        valid = int(dut.rd_req_valid.value)
+        valid = int(dut.rd_req_valid.value) & ~self.req_hold
         self.read_offer = 0
         if valid and self.reads_in_use < self.landing:
             if self.rng.random() < self.req_ready_rate:
@@ -368,10 +371,11 @@ class InfEnv:
 
     def read_taken(self):
         dut = self.dut
-        if self.read_offer:
-            valid = int(dut.rd_req_valid.value)
-            if valid & self.read_offer:
-                self.request(self.read_offer.bit_length() - 1)
+        valid = int(dut.rd_req_valid.value)
+        for engine in range(ENGINES):
+            self.request_seen(engine, (valid >> engine) & 1)
+        if valid & self.read_offer:
+            self.request(self.read_offer.bit_length() - 1)
         if self.presented is not None:
             engine, beat = self.presented
             if (int(dut.rd_data_ready.value) >> engine) & 1:
@@ -384,6 +388,18 @@ class InfEnv:
             else:
                 self.cover["data_stalls"] += 1
 
+    def request_seen(self, engine, valid):
+        # a request belongs to the chunk that was open when it was raised, because a kill
+        # can close that chunk before the request is taken
+        owner = self.request_owner[engine]
+        if valid and owner is None:
+            chunk = self.engine_latest[engine]
+            if chunk is None or chunk.closed:
+                self.fail(f"engine {engine} raised a read request with no open chunk")
+            self.request_owner[engine] = chunk
+        elif not valid and owner is not None:
+            self.fail(f"engine {engine} withdrew its read request for {owner.name}")
+
     def request(self, engine):
         dut = self.dut
         self.progress = self.cycle
@@ -392,9 +408,8 @@ class InfEnv:
         slot = bits(int(dut.rd_req_slot.value), engine, 2)
         where = f"engine {engine} read {address:#012x} x{beats} slot {slot}"
 
-        chunk = self.engine_latest[engine]
-        if chunk is None or chunk.closed:
-            self.fail(f"{where} with no open chunk")
+        chunk = self.request_owner[engine]
+        self.request_owner[engine] = None
         if address % BEAT_BYTES:
             self.fail(f"{where}: address not 64-byte aligned")
         if not 1 <= beats <= MAX_BEATS:
@@ -603,6 +618,8 @@ class InfEnv:
             self.line_step()
 
             await ReadOnly()
+            for monitor in self.monitors:
+                monitor()
             self.busy_check()
             self.ticket_taken()
             self.read_taken()

@@ -36,14 +36,29 @@ def outcomes(folder):
     return seen
 
 
-def fired(folder):
+def fired(folder, module):
+    # each checker line is charged to the test running at the time, lines before the first test to the group
     log = folder / "test.log"
     if not log.exists():
-        return None
+        return {}
+    running = re.compile(rf"running {re.escape(module)}\.(\w+) \(\d+/\d+\)")
+    found = {}
+    test = None
     for line in log.read_text(errors="replace").splitlines():
-        if "Assertion failed" in line or "%Error" in line:
-            return line.strip()
-    return None
+        match = running.search(line)
+        if match:
+            test = match.group(1)
+        elif "Assertion failed" in line or "%Error" in line:
+            found.setdefault(test, line.strip())
+    return found
+
+
+def listed():
+    # each line: a test, then the reason it fails on the present RTL
+    path = Path(__file__).with_name("known_issues.txt")
+    if not path.exists():
+        return set()
+    return {line.split()[0] for line in path.read_text().splitlines() if line.strip() and not line.startswith("#")}
 
 
 def main():
@@ -55,27 +70,37 @@ def main():
     args = parser.parse_args()
 
     names = declared(args.module)
-    passed = failed = 0
+    module = Path(args.module).stem
+    # a mutant run counts every failure, a listed test included
+    known = set() if args.only else listed()
+    passed = failed = known_failed = 0
     for group in args.groups:
         folder = Path(args.run_dir) / group
         seen = outcomes(folder)
-        assertion = fired(folder)
-        group_failed = 0
-        for name in expected(names, group, args.only):
-            if name not in seen:
-                problem = "did not run, see " + str(folder / "test.log")
-            else:
-                problem = seen[name]
-            if problem is None:
+        assertions = fired(folder, module)
+        tests = expected(names, group, args.only)
+        for test, assertion in assertions.items():
+            if test not in tests:
+                failed += 1
+                print(f"{group}: {assertion}")
+        for name in tests:
+            assertion = assertions.get(name)
+            problem = seen[name] if name in seen else f"did not run, see {folder / 'test.log'}"
+            if problem is None and assertion is None:
                 passed += 1
+                if name in known:
+                    print(f"known issue no longer fails: {name}")
+                continue
+            if name in known and name in seen:
+                known_failed += 1
+                print(f"known issue, still failing: {name}: {problem or assertion}")
             else:
                 failed += 1
-                group_failed += 1
-                print(f"failed: {name}: {problem}")
-        if assertion:
-            print(f"{group}: {assertion}")
-            if not group_failed:
-                failed += 1
+                print(f"failed: {name}: {problem or assertion}")
+            if problem and assertion:
+                print(f"{name}: {assertion}")
+    if known_failed:
+        print(f"{known_failed} listed known issues failed as expected and are not counted below")
     print(f"{passed} passed, {failed} failed")
     return 0 if failed == 0 and passed > 0 else 1
 

@@ -5,7 +5,7 @@ import zlib
 import cocotb
 
 import inf_stim as stim
-from inf_env import ENGINES, LIMIT_MAX, SLOTS, InfEnv, Job
+from inf_env import ADDR_W, BEAT_BYTES, ENGINES, LIMIT_MAX, SLOTS, InfEnv, Job, bits
 from orcmodel.deflate import faulty_body
 from orcmodel.desc import Err
 
@@ -521,3 +521,108 @@ async def test_kill_random(dut):
             job.abort_after_cycles = rng.randrange(0, 3000)
         env.add(job)
     await finish(env, "random kills", 900000)
+
+
+class WaitingRead:
+    # the victim's first read request gets no rd_req_ready until its kill has been up for hold cycles
+    def __init__(self, env, engine, victim, successor, wait=3, hold=64):
+        self.env = env
+        self.engine = engine
+        self.victim = victim
+        self.successor = successor
+        self.wait = wait
+        self.hold = hold
+        self.request = None
+        self.raised = None
+        self.kill_cycle = None
+        self.taken = None
+        env.req_hold |= 1 << engine
+        env.monitors.append(self.step)
+
+    def port(self, name, width=1):
+        return bits(int(getattr(self.env.dut, name).value), self.engine, width)
+
+    def step(self):
+        if self.taken is None:
+            self.waiting()
+        self.landed()
+
+    def waiting(self):
+        env = self.env
+        dut = env.dut
+        slot = self.victim.job.slot
+        request = None
+        if self.port("rd_req_valid"):
+            request = (self.port("rd_req_addr", ADDR_W), self.port("rd_req_beats", 5), self.port("rd_req_slot", 2))
+        if self.request is None:
+            if request is None:
+                return
+            self.request = request
+            self.raised = env.cycle
+
+        address, beats, _ = self.request
+        where = (f"engine {self.engine} read {address:#012x} x{beats} of {self.victim.name} (slot {slot}), "
+                 f"raised in cycle {self.raised}")
+        if self.kill_cycle is not None:
+            where += f" and waiting since the kill in cycle {self.kill_cycle}"
+        problems = []
+        if request is None:
+            problems.append("withdrawn")
+        elif request[2] != slot:
+            problems.append(f"now carries slot {request[2]}")
+        elif request != self.request:
+            problems.append(f"changed to {request[0]:#012x} x{request[1]}")
+        if self.port("inf_idle"):
+            problems.append(f"engine {self.engine} reports idle")
+        if not (int(dut.inf_busy.value) >> slot) & 1:
+            problems.append(f"inf_busy[{slot}] is low")
+        if int(dut.tk_valid.value) and int(dut.tk_ready.value) and int(dut.tk_engine.value) == self.engine:
+            problems.append(f"a ticket of slot {int(dut.tk_slot.value)} is taken for the engine")
+        if problems:
+            env.fail(f"{where}: {', '.join(problems)}")
+
+        if self.port("rd_req_ready"):
+            self.taken = env.cycle
+        elif self.kill_cycle is None and env.cycle - self.raised >= self.wait:
+            env.schedule_kill(self.victim.job, 0)
+            self.kill_cycle = env.cycle + 1
+        elif self.kill_cycle is not None and env.cycle >= self.kill_cycle + self.hold:
+            env.req_hold &= ~(1 << self.engine)
+
+    def landed(self):
+        env = self.env
+        if env.presented is None or self.successor.ticket_cycle is None:
+            return
+        engine, beat = env.presented
+        if engine != self.engine or not self.port("rd_data_ready"):
+            return
+        if beat["address"] // BEAT_BYTES in self.victim.beat_range():
+            env.fail(f"engine {engine} takes beat {beat['address']:#012x} of {self.victim.name} "
+                     f"while {self.successor.name} is open")
+
+
+@cocotb.test()
+async def test_kill_waiting_request(dut):
+    rng = rng_for("waiting")
+    env = InfEnv(dut, rng.randrange(1 << 30), latency=40)
+    await env.reset()
+    engine = rng.randrange(ENGINES)
+    victim = Job("victim", 1)
+    victim.compressed(stim.compress(stim.rle_stream(rng, 30000), 6), engine)
+    env.add(victim)
+    successor = Job("next", 2)
+    successor.compressed(stim.compress(stim.repetitive_data(rng, 6000), 6), engine)
+    env.add(successor)
+    all_accepted(env)
+    watch = WaitingRead(env, engine, victim.chunks[0], successor.chunks[0])
+    await finish(env, "waiting request", 20000)
+
+    assert watch.kill_cycle is not None, "stimulus: no read request of the victim before the kill"
+    assert victim.kill_raised and victim.chunks[0].killed, "the victim finished before its kill"
+    assert watch.taken is not None and watch.taken >= watch.kill_cycle + watch.hold, \
+        f"the victim's read was taken in cycle {watch.taken}, before the hold ended"
+    next_ticket = successor.chunks[0].ticket_cycle
+    assert next_ticket > watch.taken, f"engine {engine} took its next ticket in cycle {next_ticket}, " \
+        f"before the victim's read was taken in cycle {watch.taken}"
+    dut._log.info(f"waiting request: raised in cycle {watch.raised}, kill in cycle {watch.kill_cycle}, "
+                  f"taken in cycle {watch.taken}, next ticket in cycle {next_ticket}")
