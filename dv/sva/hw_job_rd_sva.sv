@@ -59,12 +59,10 @@ module hw_job_rd_sva (
   // previous-cycle payloads
   reg [ 51:0] ar_payload_q;
   reg [512:0] data_payload_q;
-  reg [  1:0] out_job_q;
 
   always @(posedge clk) begin
     ar_payload_q   <= {m_axi_arid, m_axi_araddr, m_axi_arlen};
     data_payload_q <= {rd_data, rd_data_last};
-    out_job_q      <= out_job;
   end
 
   // the job table raises a kill only after announcing it on job_kill_next
@@ -146,13 +144,25 @@ module hw_job_rd_sva (
         rd_req_valid[g] |-> (beats >= 5'd1) && (beats <= 5'd16) && (addr[5:0] == 6'd0)
           && ({1'b0, addr[11:6]} + {2'b0, beats} <= 7'd64));
 
-      req_hold :
-      assert property (@(posedge clk) disable iff (!rst_n)
-        rd_req_valid[g] && !rd_req_ready[g] && !job_kill[slot] |=> rd_req_valid[g]);
+      // hw_chk and the bitmap reader drop a request at the edge that sees its job's kill
+      if ((g == 0) || (g == 9)) begin : g_withdraw
+        req_hold :
+        assert property (@(posedge clk) disable iff (!rst_n)
+          rd_req_valid[g] && !rd_req_ready[g] && !job_kill[slot] |=> rd_req_valid[g]);
 
-      req_stable :
-      assert property (@(posedge clk) disable iff (!rst_n)
-        rd_req_valid[g] && !rd_req_ready[g] && !job_kill[slot] |=> ({addr, beats, slot} == request_q));
+        req_stable :
+        assert property (@(posedge clk) disable iff (!rst_n)
+          rd_req_valid[g] && !rd_req_ready[g] && !job_kill[slot] |=> ({addr, beats, slot} == request_q));
+      end else begin : g_engine
+        // the engines hold every request through a kill
+        req_hold :
+        assert property (@(posedge clk) disable iff (!rst_n)
+          rd_req_valid[g] && !rd_req_ready[g] |=> rd_req_valid[g]);
+
+        req_stable :
+        assert property (@(posedge clk) disable iff (!rst_n)
+          rd_req_valid[g] && !rd_req_ready[g] |=> ({addr, beats, slot} == request_q));
+      end
 
       grant_held :
       assert property (@(posedge clk) disable iff (!rst_n) grant[g] |-> held_valid[g]);
@@ -162,11 +172,11 @@ module hw_job_rd_sva (
       assert property (@(posedge clk) disable iff (!rst_n)
         held_valid[g] |-> rd_busy[held_slot[g*2+:2]]);
 
-      // a beat of a killed slot may be withdrawn, everything else is held
+      // the output register gives up a beat whose job has its kill announced
       data_hold :
       assert property (@(posedge clk) disable iff (!rst_n)
-        rd_data_valid[g] && !rd_data_ready[g] |=>
-          (rd_data_valid[g] && ({rd_data, rd_data_last} == data_payload_q)) || job_kill[out_job_q]);
+        rd_data_valid[g] && !rd_data_ready[g] && !job_kill_next[out_job] |=>
+          rd_data_valid[g] && ({rd_data, rd_data_last} == data_payload_q));
 
       if (g == 9) begin : g_bitmap
         bitmap_open :
