@@ -1,8 +1,9 @@
 import cocotb
-from cocotb.triggers import ClockCycles, Event, RisingEdge
+from cocotb.triggers import ClockCycles, Event, FallingEdge, RisingEdge
+from orcmodel import chunks
 
 import orc_env as orc
-from orc_env import WID_RECORD
+from orc_env import CODEC_ZLIB, WID_OUTPUT, WID_RECORD
 from orc_mem import cycle_now
 from orc_stim import auto_stream, direct_stream, mixed_stream
 
@@ -16,6 +17,18 @@ def small_job(env, label, values=200):
 def unrun(job):
     # a job retired without running reads and writes nothing but its record
     job.windows = {WID_RECORD: job.windows[WID_RECORD]}
+
+
+def short_chunk_job(env, label, values, width):
+    data, decoded = auto_stream(env.rng, values, width)
+    plan = []
+    left = len(data)
+    while left:
+        size = min(left, env.rng.randint(40, 160))
+        plan.append((size, chunks.ZLIB))
+        left -= size
+    job = env.job(chunks.frame(data, plan), len(decoded), width=width, codec=CODEC_ZLIB, label=label)
+    return job, len(plan)
 
 
 @cocotb.test(timeout_time=5, timeout_unit="ms")
@@ -88,6 +101,89 @@ async def test_abort_queued(dut):
         env.check(job)
     await env.wait_idle()
     assert await env.read(orc.RING_DONE) == 5
+
+
+@cocotb.test(timeout_time=5, timeout_unit="ms")
+async def test_abort_waiting_order_entry(dut):
+    name = "test_abort_waiting_order_entry"
+    # stimulus follows COCOTB_RANDOM_SEED, which the regression derives from the test name
+    env = orc.OrcEnv(dut, name, seed=cocotb.RANDOM_SEED)
+    await env.start()
+    assert env.inf_enable, "the test needs an INF_ENABLE = 1 build"
+    await env.write_ok(orc.IRQ_ENABLE, orc.IRQ_JOB_ERROR)
+    await env.enable()
+    stage = dut.u_stg
+
+    # hold the write data channel so the order queue fills
+    env.mem.set_stall(w=1.0)
+    jobs = []
+    counts = []
+    for index in range(4):
+        job, count = short_chunk_job(env, f"short chunks {index}", env.rng.randint(2000, 3000),
+                                     env.rng.choice((32, 64)))
+        jobs.append(job)
+        counts.append(count)
+    await env.submit_all(jobs)
+    dut._log.info("chunks per job: %s", ", ".join(str(count) for count in counts))
+
+    async def entry_waiting():
+        slot = None
+        held = 0
+        while held < 16:
+            await FallingEdge(dut.clk)
+            waiting = int(stage.oq_valid.value) == 1 and int(stage.oq_ready.value) == 0
+            current = int(stage.oq_slot.value)
+            held = held + 1 if waiting and current == slot else int(waiting)
+            slot = current if waiting else None
+        return slot
+    slot = await env.watch(entry_waiting(), 100_000, "an order-queue entry waiting on a full queue")
+    ring = int(dut.u_job.u_slots.ring_index_q[slot].value)
+    victim = next((job for job in jobs if job.index == ring), None)
+    assert victim is not None, f"slot {slot} holds ring {ring}, which is none of the submitted jobs"
+    assert victim.record is None, f"'{victim.label}' already has its record"
+    assert env.write_beats[WID_OUTPUT] == 0, "output was written while the write channel was held"
+    assert int(stage.job_kill.value) >> slot & 1 == 0, f"slot {slot} killed before the abort"
+
+    async def first_kill():
+        while True:
+            await FallingEdge(dut.clk)
+            if int(stage.job_kill.value) >> slot & 1:
+                return (cycle_now(), int(stage.oq_valid.value), int(stage.oq_ready.value),
+                        int(stage.oq_slot.value))
+
+    kill_seen = cocotb.start_soon(first_kill())
+    await env.write_ok(orc.ABORT, ring)
+    cycle, valid, ready, offered = await env.watch(kill_seen, 200, f"kill of slot {slot}")
+    dut._log.info("slot %d (ring %d, '%s') killed at cycle %d with oq_valid %d, oq_ready %d, oq_slot %d",
+                  slot, ring, victim.label, cycle, valid, ready, offered)
+    assert (valid, ready, offered) == (1, 0, slot), \
+        (f"kill of slot {slot} missed the waiting entry: oq_valid {valid}, oq_ready {ready}, "
+         f"oq_slot {offered} in its first cycle")
+    assert await env.read(orc.ABORT_INFO) == 0, "abort of the waiting job was flagged as ignored"
+    victim.outcomes = [env.aborted()]
+
+    env.mem.set_stall(w=0.0)
+    for job in jobs:
+        await env.wait_job(job)
+        env.check(job)
+        if job is not victim:
+            assert job.expected.status == orc.STATUS_DONE, f"model ends '{job.label}' with {job.expected.status}"
+    await env.wait_idle()
+    await ClockCycles(dut.clk, 200)
+    assert env.records == jobs, f"{len(env.records)} records for {len(jobs)} jobs"
+    aborted = [job for job in env.records if job.record[0] >> 8 & 3 == orc.STATUS_ABORTED]
+    assert aborted == [victim], f"aborted records: {[job.label for job in aborted]}"
+
+    # interrupt after the aborted record
+    status = await env.read(orc.IRQ_STATUS)
+    assert status == orc.IRQ_RECORD | orc.IRQ_JOB_ERROR, f"IRQ_STATUS {status:#x} after the jobs"
+    assert dut.irq.value == 1, "irq low with JOB_ERROR enabled and set"
+    await env.write_ok(orc.IRQ_STATUS, status)
+    assert await env.read(orc.IRQ_STATUS) == 0, "IRQ_STATUS not cleared"
+    assert dut.irq.value == 0, "irq still high after IRQ_STATUS was cleared"
+
+    await env.run([small_job(env, "after the waiting entry's abort")])
+    await env.finish()
 
 
 @cocotb.test(timeout_time=5, timeout_unit="ms")
