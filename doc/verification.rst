@@ -60,8 +60,17 @@ number of the two entries of a skid buffer and its reset state. The input side o
 buffer is checked by the unit that drives it, because several producers withdraw the entry
 of a killed job.
 
-A valid signal is held until it is taken and its payload is stable, except where the job
-of the entry is killed (``job_kill``), which the consumer then discards. Reset values are
+A valid signal is held until it is taken and its payload is stable. Some drivers drop the
+entry of a killed job without a handshake: when ``job_kill`` of the entry's slot is high in
+a cycle in which the entry waits, it may be gone at the next edge, and the consumer would
+discard it anyway. The checkers at both ends of such an interface put the kill in the
+antecedent of the hold, in the cycle the driver samples it. The order queue ``oq``, the
+stream walker's and the bitmap reader's read requests, the run commands ``rc``, the filter's
+slices and its ``ob`` and ``bb`` beats drop entries this way, and the read streamer's output
+register gives up a beat when ``job_kill_next`` of its job is high. Inflate tickets ``tk``,
+engine read requests, staging lines ``pl``, staged bytes ``sb``, decoded values ``dv``,
+job starts, records and the AXI channels are never withdrawn, and their holds have no
+exception. Reset values are
 checked by ``hw_reset_sva``, which every unit checker and both library checkers instantiate
 with the conditions that hold in reset: valid, error and busy outputs low, ready outputs
 backed by empty buffers high, and counters at their reset values. The check starts at the
@@ -676,7 +685,9 @@ testbench parses every run header into the run command, run-buffer contents and 
 steps that hw_hdr sends for it, and the expected values, error code and offsets come from the
 reference model (``decode`` and ``run_job``), never from the unit. The run buffer is modelled
 with its two halves. A half is filled when a run claims it, returns the group one cycle after
-each read and is freed by ``rb_release`` or, one cycle late, by a kill. Lanes that a run does
+each read and is freed by ``rb_release`` or, one cycle late, by a kill. A command on ``rc``
+when its slot's kill rises stays there for that cycle and leaves at the next edge, as from
+hw_hdr's command slice. Lanes that a run does
 not write and the read data of cycles without a read hold random values. A run's command is
 offered no earlier than the cycle of its last list step, and a list step of a slot killed in
 that cycle may still be written. The job settings of a slot are set when its job starts. A

@@ -195,6 +195,7 @@ Traces and full reasons are in *Headwater-ORC implementation* (Layout, Gate leve
 - The logic of the unit top files beside their instances (about 4,700 gates and 760 flops) is in no partition and is timed only before layout in `make synth`, because each top file is mostly wiring.
 - Paths that pass through partitions within a cycle are timed whole only before layout, in `make synth`, because each partition run gives such a path 1,000 ps between its ports on top of 1,500 ps at each end, up to 6,000 ps in all; 28 partitions have input-to-output logic (for example `rd_req_busy` through `hw_job_rd_land` and `hw_job_slots` into `hw_job_regs`, and the bitmap reader's handshake between `hw_flt_sel` and `hw_flt_bmi`).
 - Fifteen partitions laid out earlier with the former budgets (900 ps on both sides, 100 ps hold credit) are not counted, because those budgets did not add up at a join.
+- The hw_inf unit test `test_kill_waiting_request` fails: a killed inflate engine returns to idle while its read request still waits at the read streamer, so that request is counted in no busy flag and the engine's next ticket relabels it with its own slot, because the engine's stop waits for its fetch to be quiet only after a decode error.
 - `make rate` fails `test_rate_repeat_w64`: 64-bit short repeats of the random 3-to-10 mix reach 0.9996 runs per cycle (8,128 runs in 8,131 cycles) against the port bound of 1.0, because a streak of nine- and ten-value runs fills the packer's two-beat accumulator.
 - Abort-all on a full ring is bounded by 6 L + 242 cycles with L-cycle write responses (from L = 202), so it meets 4,000 cycles only up to 626-cycle responses (8,951 seen at 1,500, 18 trials), because a draining job's last bursts wait one latency for the writer's eight address slots and one for their responses, and the fifteen in-order records then take four rounds of the latency, a slot being freed on its record's B response; at 150 cycles it takes 938 (bound 1,246).
 - A patched-base run costs 35 cycles in hw_hdr, one above the aim, so its 32-bit rate clears the target by 1.5%.
