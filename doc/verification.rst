@@ -1246,7 +1246,8 @@ than PASS, a time-out included, and prints the mode and depth of each task.
      - Properties
      - Mode
    * - ``dv/formal/stg``, task ``prove``
-     - staging page ownership at four pages, two engines and two jobs
+     - staging page ownership at four pages, two engines and two jobs, with a killed job's
+       waiting order-queue entry withdrawn as the chunk parser does
      - k-induction
    * - ``dv/formal/stg``, task ``progress``
      - a head entry with lines to read issues one within 5 cycles

@@ -89,10 +89,11 @@ write-response latency with every ready high, and the inflate unit's by
 | abort-all to idle, full ring | fifteen slots: four running and eleven queued, fifteen random jobs, or an oldest job draining; 18 trials | <= 4,000 cycles | 938 (bound 1,246) |
 | abort-all to idle, full ring, 1,500-cycle write responses | the same | reported | 8,951 (bound 9,242, listed) |
 
-Coverage of `rtl/` from `make coverage`, merged over the 197 top-level runs of the four
+Coverage of `rtl/` from `make coverage`, merged over the 198 top-level runs of the four
 builds and the six unit testbenches (hw_stg, hw_hdr, hw_inf, hw_dec, hw_chk, hw_flt) of the
-last `.ci/run` (830 s), in which 150 model tests, 68 unit tests and 197 top-level tests
-passed with the bound checkers on every handshake, FIFO and skid slice. The target is 90% of
+last `.ci/run` (1,824 s), in which 150 model tests, 69 unit tests and 198 top-level tests
+passed with the bound checkers on every handshake, FIFO and skid slice, and the one listed
+unit test failed as known. The target is 90% of
 lines and of branches in every unit and every cover point of the test plan hit, and every
 one was hit. Five checker covers are not (listed).
 
