@@ -27,22 +27,30 @@ VERILATOR_LINT = verilator --lint-only -Wall -Wno-UNUSEDPARAM
 
 # one target per build and per unit, so that make -j runs them side by side
 LINT_VERILATOR = $(addprefix lint-verilator-,$(BUILDS))
+LINT_MACRO = $(addprefix lint-macro-,$(BUILDS))
 LINT_SLANG = $(addprefix lint-slang-,$(BUILDS))
 ELAB_BUILDS = $(addprefix elab-,$(BUILDS))
 ELAB_UNITS = $(addprefix boundary-,$(UNITS))
-.PHONY: $(LINT_VERILATOR) $(LINT_SLANG) $(ELAB_BUILDS) $(ELAB_UNITS)
+.PHONY: $(LINT_VERILATOR) $(LINT_MACRO) $(LINT_SLANG) $(ELAB_BUILDS) $(ELAB_UNITS)
 
-lint-verilator: $(LINT_VERILATOR)
+lint-verilator: $(LINT_VERILATOR) $(LINT_MACRO)
 
 $(LINT_VERILATOR): lint-verilator-%:
 	@b=$*; $(PARAMS); echo "verilator lint $$b"; \
 	  $(VERILATOR_LINT) -F rtl/hw_orc.f --top-module hw_orc $$params
 
+# the RAM wrappers' macro branch, which only a build with SYNTHESIS compiles
+$(LINT_MACRO): lint-macro-%:
+	@b=$*; $(PARAMS); echo "verilator lint $$b with SYNTHESIS"; \
+	  $(VERILATOR_LINT) -DSYNTHESIS -F rtl/hw_orc.f $(wildcard rtl/lib/macros/*.v) --top-module hw_orc $$params
+
 lint-slang: $(LINT_SLANG)
 
 $(LINT_SLANG): lint-slang-%:
 	@b=$*; $(PARAMS); echo "slang $$b"; \
-	  slang -q -F rtl/hw_orc.f --top hw_orc $$params
+	  slang -q -F rtl/hw_orc.f --top hw_orc $$params && \
+	  echo "slang $$b with SYNTHESIS" && \
+	  slang -q -D SYNTHESIS -F rtl/hw_orc.f $(wildcard rtl/lib/macros/*.v) --top hw_orc $$params
 
 lint-format:
 	@status=0; for f in $(RTL_FILES); do \
