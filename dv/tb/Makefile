@@ -25,10 +25,16 @@ RATE_MODULES = test_rate test_write_rate
 # module.test for every cocotb test found in the modules
 list_tests = $(foreach m,$(1),$(addprefix $(m).,$(shell sed -n 's/^async def \(test_[a-z0-9_]*\).*/\1/p' $(TB_DIR)/$(m).py)))
 
-# per-build settings: main build, the builds without the filter, without inflate and without both
+# per-build settings: main build, the builds without the filter, without inflate and without both,
+# and the macro build: the main build with SYNTHESIS defined, so that every RAM wrapper of 4,096
+# bits or more takes the macro branch that synthesis reads, built on the macro models of
+# rtl/lib/macros; it runs without coverage counters, and the coverage figures come from the others
 VARIANT ?= main
 VARIANT_INF = $(INF_ENABLE)
 VARIANT_FLT = $(FLT_ENABLE)
+ifeq ($(VARIANT),macro)
+  override RTL_COVERAGE = 0
+endif
 ifeq ($(VARIANT),noflt)
   VARIANT_FLT = 0
 endif
@@ -63,6 +69,14 @@ COMPILE_ARGS += -F $(RTL_DIR)/hw_orc.f
 COMPILE_ARGS += -GINF_ENABLE=$(VARIANT_INF) -GFLT_ENABLE=$(VARIANT_FLT)
 COMPILE_ARGS += --assert --x-initial unique --x-assign unique
 COMPILE_ARGS += $(TB_DIR)/checkers.vlt
+ifeq ($(VARIANT),macro)
+  COMPILE_ARGS += -DSYNTHESIS $(wildcard $(RTL_DIR)/lib/macros/*.v)
+endif
+# A planted fault is built with Verilator's warnings printed but not fatal, so that a fault
+# that only lint would refuse still reaches a simulation; the product's builds keep them fatal.
+ifeq ($(MUTANT_BUILD),1)
+  COMPILE_ARGS += -Wno-fatal
+endif
 ifeq ($(RTL_COVERAGE),1)
   COMPILE_ARGS += --coverage-line --coverage-user
 endif
@@ -86,14 +100,26 @@ NOINF_TESTS := $(call list_tests,test_build) test_stream.test_doc_chunk_headers 
   test_random.test_random_zlib test_abort.test_reset_mid_traffic
 NONE_TESTS := $(call list_tests,test_build) test_stream.test_doc_chunk_headers test_random.test_random_plain \
   test_abort.test_reset_mid_traffic
+# The macro build runs jobs through every macro-built RAM: inflate tables, fetch buffers and
+# history, staging RAM, decoder queue, run buffer, bitmap buffer, landing RAM, ring and write
+# buffers. The code tests fill the inflate tables past their first macro row, which zlib's own
+# streams of short codes seldom read, because a root entry of a code of up to 7 bits repeats
+# every 128 entries.
+MACRO_TESTS := $(call list_tests,test_build) test_random.test_random_plain test_random.test_random_zlib \
+  test_random.test_random_faults test_inflate.test_inflate_four_jobs test_jobs.test_four_jobs_in_flight \
+  test_select.test_select_bitmap_fills test_filter_modes.test_filter_every_mode test_abort.test_reset_mid_traffic \
+  test_edges.test_edge_inflate_codes test_edges.test_edge_inflate_longest_codes test_edges.test_edge_inflate_sparse_codes \
+  test_edges.test_edge_inflate_length_repeats test_edges.test_edge_inflate_strategies \
+  test_deflate_rules.test_deflate_rules_codes test_deflate_rules.test_deflate_rules_sequences
 RATE_TESTS := $(call list_tests,$(RATE_MODULES)) test_abort_all.test_abort_all_idle_rate \
   test_abort_all.test_recovery_rate test_abort_all.test_abort_all_full_ring_rate
 SUB = $(MAKE) --no-print-directory -f $(TB_DIR)/Makefile ORC_SIM=1 BUILD_DIR=$(BUILD_DIR) RTL_DIR=$(RTL_DIR) \
   RTL_COVERAGE=$(RTL_COVERAGE)
+# the macro build's runs carry no coverage counters and are left out
 COVERAGE_RUNS = $(addprefix main.,$(MAIN_TESTS)) $(addprefix noflt.,$(NOFLT_TESTS)) \
   $(addprefix noinf.,$(NOINF_TESTS)) $(addprefix none.,$(NONE_TESTS))
 
-.PHONY: test rate build build-main build-noflt build-noinf build-none mutant-build mutant-run coverage-data clean
+.PHONY: test rate build build-main build-noflt build-noinf build-none build-macro mutant-build mutant-run coverage-data clean
 
 # rate figures and planted-fault runs need no coverage and run faster without it; the value
 # is exported because these targets build and run through a second make
@@ -106,9 +132,10 @@ test: build
 	@rm -rf $(BUILD_DIR)/results && mkdir -p $(BUILD_DIR)/results
 	@$(MAKE) --no-print-directory -k $(PARALLEL) $(addprefix run-main+,$(MAIN_TESTS)) \
 	  $(addprefix run-noflt+,$(NOFLT_TESTS)) $(addprefix run-noinf+,$(NOINF_TESTS)) \
-	  $(addprefix run-none+,$(NONE_TESTS)) || true
+	  $(addprefix run-none+,$(NONE_TESTS)) $(addprefix run-macro+,$(MACRO_TESTS)) || true
 	@$(PYTHON) $(TB_DIR)/summary.py $(BUILD_DIR)/results $(addprefix main.,$(MAIN_TESTS)) \
-	  $(addprefix noflt.,$(NOFLT_TESTS)) $(addprefix noinf.,$(NOINF_TESTS)) $(addprefix none.,$(NONE_TESTS))
+	  $(addprefix noflt.,$(NOFLT_TESTS)) $(addprefix noinf.,$(NOINF_TESTS)) $(addprefix none.,$(NONE_TESTS)) \
+	  $(addprefix macro.,$(MACRO_TESTS))
 
 rate:
 	@$(MAKE) --no-print-directory $(PARALLEL) build-main
@@ -118,7 +145,7 @@ rate:
 	@$(PYTHON) $(TB_DIR)/summary.py $(BUILD_DIR)/results $(addprefix main.,$(RATE_TESTS))
 
 build:
-	@$(MAKE) --no-print-directory $(PARALLEL) build-main build-noflt build-noinf build-none
+	@$(MAKE) --no-print-directory $(PARALLEL) build-main build-noflt build-noinf build-none build-macro
 
 build-main:
 	@$(SUB) VARIANT=main sim-build
@@ -131,6 +158,9 @@ build-noinf:
 
 build-none:
 	@$(SUB) VARIANT=none sim-build
+
+build-macro:
+	@$(SUB) VARIANT=macro sim-build
 
 # one simulation per test, seeded from its name
 run-%:
@@ -153,6 +183,7 @@ run-%:
 # their tests need the engines
 MUTANT_VARIANT ?= noinf
 
+mutant-build: export MUTANT_BUILD = 1
 mutant-build:
 	@$(MAKE) --no-print-directory $(PARALLEL) build-$(MUTANT_VARIANT)
 
