@@ -285,12 +285,14 @@ Make targets
    * - Target
      - What it runs
    * - ``make lint``
-     - Verilator ``-Wall`` and slang on each shipped build, Verible format check
+     - Verilator ``-Wall`` and slang on each shipped build, with and without ``SYNTHESIS``
+       defined, Verible format check
    * - ``make elab``
      - Yosys reads each build, flattens it and fails on latches, combinational loops,
        undriven and multiply driven nets
    * - ``make test``
-     - model self-tests, unit testbenches, top-level regression
+     - model self-tests, unit testbenches, top-level regression in the four shipped builds
+       and the macro build
    * - ``make rate``
      - decoder, writer and inflate throughput under the target conditions, one line per
        figure, failing on a figure below its target
@@ -1008,7 +1010,7 @@ gate-level checks.
 
 Every shipped build (``INF_ENABLE`` and ``FLT_ENABLE`` each 0 or 1) is linted, elaborated
 and simulated. Only the main build, with both options set, runs the whole top-level
-regression. The other three run their own subset:
+regression. The other builds run their own subset:
 
 .. list-table::
    :header-rows: 1
@@ -1025,12 +1027,27 @@ regression. The other three run their own subset:
        mid-traffic
    * - without either
      - ``test_build``, the chunk-header test, a random profile, reset in mid-traffic
+   * - macro build (both options set, ``SYNTHESIS`` defined)
+     - ``test_build``, three random profiles (plain, zlib, faults), four zlib jobs, four
+       jobs in flight, bitmap fills, every filter mode, reset in mid-traffic, the inflate code
+       tests of ``test_edges`` and ``test_deflate_rules``
 
 The hostile-input sweeps and the fault campaign (``test_corrupt``), the edge tests
 (``test_edges``), the run limits (``test_rle_limits``), the selection tests
 (``test_select``), the stress tests (``test_stress``) and the backpressure tests therefore
-run in the main build only. Planted faults outside hw_inf run on the build without inflate,
+run in full in the main build only. Planted faults outside hw_inf run on the build without inflate,
 which compiles faster, unless their tests need the engines.
+
+The RAM wrappers in ``rtl/lib`` build every array of 4,096 bits or more from macros when
+``SYNTHESIS`` is defined, and from a flop array otherwise, so the regression builds simulate
+the flop arrays. The macro build defines ``SYNTHESIS`` and compiles the macro models of
+``rtl/lib/macros``, so it simulates the tiling, address split and read-row select that the
+netlist contains. Its tests pass jobs through every macro-built RAM of hw_orc. The inflate
+code tests are among them because they fill the literal table past its first macro row with
+codes of eight to fifteen bits. The zlib streams of the random profile seldom
+show a fault there, because their codes are short, and a root entry of a code of up to seven
+bits repeats every 128 entries. ``test_ecc`` reads the staging flop array by
+name and cannot run on this build. The macro build carries no coverage counters.
 
 One ``.ci/run`` in a clean clone took 3,206 s, on the 8-core machine while three layouts
 (up to 14 threads between them) ran beside it. Earlier runs took 2,922 s beside layouts and
@@ -1189,7 +1206,7 @@ Coverage
 
 The top-level and unit simulators are built with Verilator line and user coverage, so every
 run of ``make test`` leaves a ``coverage.dat`` in its run folder. ``make coverage`` collects
-those files from the regression in all four builds and from the unit testbenches,
+those files from the regression in all four shipped builds and from the unit testbenches,
 runs any test whose file is missing, merges them with ``verilator_coverage`` and prints the
 line and branch figures of ``rtl/`` for each unit. A unit is the folder under ``rtl/`` and
 the top is ``rtl/hw_orc.v``, so split or added files are counted with their folder. A
@@ -1389,8 +1406,12 @@ together, outputs compared and proved by PDR, or ``<name>.eqy`` with eqy. Such a
 when the fault cannot change the outputs. A column ``formal:<name>`` runs the property
 proof of that name on the copy, and a counterexample kills the fault. A column ``top:``
 runs its tests on the build without inflate, which builds faster, and ``top_main:`` on the
-build with both options, for faults that only inflate tests reach (M32). A test that
-stops because its build lacks inflate is reported as such and never counts as a kill.
+build with both options, for faults that only inflate tests reach (M32). A column
+``top_macro:`` runs on the macro build, for faults in the RAM wrappers' macro branch (M33,
+M34). A test that stops because its build lacks inflate is reported as such and never counts
+as a kill. Planted faults are built with Verilator's warnings printed but not fatal, so that
+a fault that ``make lint`` would refuse still reaches a simulation. A build that fails is not
+a kill.
 Every row runs in ``.ci/run``, so the whole table runs on the RTL of each change.
 
 .. list-table::
@@ -1415,7 +1436,10 @@ start at zero in both copies.
 
 M20 left the table when the patch table was rebuilt and its line was gone, and M31 was
 drawn in its place with ``dv/mutants/draw.py``. M02 left it when the read streamer got its
-output register, and M32 was drawn in its place. M09 and M17 survive and are waived in
+output register, and M32 was drawn in its place. M33 and M34 were not drawn. They are
+one-line faults of ``hw_ram_1r1w``'s macro branch (the read-row select negated, and the
+64x64 tile kind test inverted), added by hand with the macro build, and both are killed by
+``test_edges.test_edge_inflate_longest_codes``. M09 and M17 survive and are waived in
 ``dv/mutants/known_survivors.txt``, because each changes a reset value that every job loads
 again before it is used.
 

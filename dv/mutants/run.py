@@ -12,10 +12,12 @@ TABLE = pathlib.Path(__file__).with_name("mutants.tsv")
 FORMAL = ROOT / "dv" / "formal"
 
 # test column prefix -> folder whose Makefile runs it, and its make variables; top-level faults
-# run on the build without inflate unless their tests need the engines
+# run on the build without inflate unless their tests need the engines, and faults in the RAM
+# wrappers' macro branch run on the macro build
 SUITES = {
     "top": ("dv/tb", []),
     "top_main": ("dv/tb", ["MUTANT_VARIANT=main"]),
+    "top_macro": ("dv/tb", ["MUTANT_VARIANT=macro"]),
     "unit_stg": ("dv/unit/stg", []),
     "unit_hdr": ("dv/unit/hdr", []),
     "unit_inf": ("dv/unit/inf", []),
