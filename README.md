@@ -54,9 +54,9 @@ make lint elab test coverage formal mutants
 
 | Target | What it runs |
 | --- | --- |
-| `make lint` | Verilator `-Wall`, slang and Verible on each build |
+| `make lint` | Verilator `-Wall`, slang and Verible on each build, also with `SYNTHESIS` defined |
 | `make elab` | Yosys elaboration of each build, unit outputs checked for paths from inputs |
-| `make test` | model self-tests, unit testbenches, top-level regression in four builds |
+| `make test` | model self-tests, unit testbenches, top-level regression in four builds and the macro build (`SYNTHESIS`, macro models) |
 | `make coverage` | line, branch and cover-point figures of `make test` |
 | `make formal` | SymbiYosys proofs |
 | `make mutants` | planted faults of `dv/mutants/mutants.tsv` |
