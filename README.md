@@ -90,9 +90,10 @@ write-response latency with every ready high, and the inflate unit's by
 | abort-all to idle, full ring, 1,500-cycle write responses | the same | reported | 8,951 (bound 9,242, listed) |
 
 Coverage of `rtl/` from `make coverage`, merged over the 198 top-level runs of the four
-builds and the six unit testbenches (hw_stg, hw_hdr, hw_inf, hw_dec, hw_chk, hw_flt) of the
-last `.ci/run` (1,824 s), in which 150 model tests, 69 unit tests and 198 top-level tests
-passed with the bound checkers on every handshake, FIFO and skid slice, and the one listed
+shipped builds and the six unit testbenches (hw_stg, hw_hdr, hw_inf, hw_dec, hw_chk, hw_flt)
+of the last `.ci/run` (3,318 s, with four fault-probe simulations beside it), in which 150
+model tests, 69 unit tests and 215 top-level tests (17 of them on the macro build, which has
+no coverage counters) passed with the bound checkers on every handshake, FIFO and skid slice, and the one listed
 unit test failed as known. The target is 90% of
 lines and of branches in every unit and every cover point of the test plan hit, and every
 one was hit. Five checker covers are not (listed).
@@ -120,8 +121,9 @@ Unbounded proofs of `make formal`:
 | `dv/formal/inf/hw_inf_copy.sby` | a history write carries the line completed the cycle before | k-induction |
 
 `make mutants` runs every fault of `dv/mutants/mutants.tsv` (these are deliberate test
-bugs, applied to a copy of `rtl/`): 28 of 30 pass in the last `.ci/run`, and M09 and M17
-are the waived survivors. M21 and M27 are proved equivalent and M22 is killed by a
+bugs, applied to a copy of `rtl/`): 30 of 32 pass in the last `.ci/run`, and M09 and M17
+are the waived survivors. M33 and M34, in the RAM wrapper's macro branch, are killed on the
+macro build. M21 and M27 are proved equivalent and M22 is killed by a
 property proof.
 
 Full design from `make synth` on the present RTL, slow corner, data pins, 41 minutes and
