@@ -91,7 +91,7 @@ write-response latency with every ready high, and the inflate unit's by
 
 Coverage of `rtl/` from `make coverage`, merged over the 198 top-level runs of the four
 shipped builds and the six unit testbenches (hw_stg, hw_hdr, hw_inf, hw_dec, hw_chk, hw_flt)
-of the last `.ci/run` (3,318 s, with four fault-probe simulations beside it), in which 150
+of the last `.ci/run` (3,318 s, with fault-probe simulations and for 16 minutes a second regression beside it), in which 150
 model tests, 69 unit tests and 215 top-level tests (17 of them on the macro build, which has
 no coverage counters) passed with the bound checkers on every handshake, FIFO and skid slice, and the one listed
 unit test failed as known. The target is 90% of
