@@ -277,6 +277,7 @@ module hw_inf (
           .en_err_grant (err_grant[e])
       );
 
+      // an engine goes idle only with no request raised, so its slot is the request's slot
       assign rd_req_slot[e*HW_SLOT_W+:HW_SLOT_W] = en_slot[e*HW_SLOT_W+:HW_SLOT_W];
     end
   endgenerate

@@ -105,12 +105,14 @@ module hw_inf_engine (
   wire ln_empty;
   wire ln_last_pushed;
 
-  // teardown: a kill drops everything, an error also waits for its reads
+  // teardown, where an error waits for its reads and a kill drops them. A kill still waits
+  // for a raised request to be taken, which the streamer drops while the kill holds, so
+  // that request never reaches the engine's next chunk.
   wire en_abort = (en_state_q == E_RUN) && (en_kill || dc_err_valid);
   wire fe_drop = en_kill;
   wire fe_stop = en_abort;
   wire cp_flush = en_start || en_abort;
-  wire en_stop_done = !en_err_pend_q && (fe_quiet || en_kill) && ln_empty;
+  wire en_stop_done = !en_err_pend_q && (fe_quiet || (en_kill && !rd_req_valid)) && ln_empty;
   wire en_finish_done = ln_empty && fe_quiet;
 
   always @(posedge clk or negedge rst_n) begin
