@@ -220,6 +220,9 @@ module hw_inf_fetch_sva (
   a_data_expected :
   assert property (@(posedge clk) disable iff (!rst_n)
       rd_data_valid && !fe_discard_q |-> fe_outstanding_q != 6'd0);
+  a_start_clean :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fe_start |-> !fe_req_valid_q && fe_outstanding_q == 6'd0);
   a_req_counted :
   assert property (@(posedge clk) disable iff (!rst_n)
       fe_req_valid_q && !fe_discard_q |-> fe_outstanding_q >= {1'b0, fe_req_count_q});

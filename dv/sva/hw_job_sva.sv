@@ -46,7 +46,9 @@ module hw_job_sva (
     input wire fetch_ram_req,
     input wire fetch_ram_grant,
     input wire [7:0] fetch_ram_addr,
-    input wire [9:0] rd_data_valid
+    input wire [9:0] rd_data_valid,
+    input wire [9:0] rd_req_valid,
+    input wire [19:0] rd_req_slot
 );
 
   localparam SLOTS = 4;
@@ -228,6 +230,16 @@ module hw_job_sva (
     end
   endgenerate
 
+  // a raised read request is counted busy by its client until the streamer takes it
+  genvar c;
+  generate
+    for (c = 0; c < 10; c = c + 1) begin : g_client
+      req_slot_busy :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        rd_req_valid[c] |-> any_busy[rd_req_slot[c*2+:2]]);
+    end
+  endgenerate
+
 endmodule
 
 bind hw_job hw_job_sva u_sva (
@@ -278,7 +290,9 @@ bind hw_job hw_job_sva u_sva (
     .fetch_ram_req      (fetch_ram_req),
     .fetch_ram_grant    (fetch_ram_grant),
     .fetch_ram_addr     (fetch_ram_addr),
-    .rd_data_valid      (rd_data_valid)
+    .rd_data_valid      (rd_data_valid),
+    .rd_req_valid       (rd_req_valid),
+    .rd_req_slot        (rd_req_slot)
 );
 
 module hw_job_rr_sva #(
