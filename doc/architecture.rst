@@ -102,8 +102,11 @@ two-entry register slice, so ``rd_req_ready`` comes from a flop. A request held 
 slice is granted only when a 1 KiB landing slot is free for the client's class: the stream
 client may hold at most 12 slots, the engines together are always left two and the bitmap
 reader one. A held request counts in ``rd_busy`` of its slot, and a request of a killed
-slot is dropped when it is granted. The client must be able to take the whole burst when
-it asks. Data returns per client in
+slot is dropped when it is granted. A request that a client has raised but the slice has not
+taken must not outlive its slot's kill. The stream walker and the bitmap reader withdraw it
+in the kill's first cycle. An engine keeps it raised and reports its slot busy until the
+slice takes it, so the kill is still high when the request is granted and dropped. The
+client must be able to take the whole burst when it asks. Data returns per client in
 request order on the shared ``rd_data`` / ``rd_data_last`` bus with ``rd_data_valid[c]``
 and ``rd_data_ready[c]``, one beat per cycle in all. Beats of all clients leave through one
 in-order delivery queue of ``HW_RD_SKID - 1`` entries and an output register, which drives
@@ -171,7 +174,9 @@ symbol is taken only if the FIFO held at most five commands in the cycle before,
 up to five commands, the symbol's own included, can still arrive after that count. Matches
 copy up to 8 bytes per cycle from a 32 KiB one-port history of 16-byte lines.
 Errors are reported on ``inf_err_*`` with the stream offset of the fault, and a killed
-chunk is closed with an empty ``pl_last`` line. Each engine's lines leave through a
+chunk is closed with an empty ``pl_last`` line. A killed engine drops the reads it has in
+flight, but it is not idle until its raised read request, if any, has been taken, so its
+next chunk starts with no request or beat of the killed one. Each engine's lines leave through a
 two-entry register slice, so ``pl_valid`` and the line come from flops.
 
 Staging (hw_stg)

@@ -711,7 +711,7 @@ black box, in generic gates and flops:
      - 25
      - buffer halves, command queue control
    * - hw_inf_engine (each of eight)
-     - 316
+     - 317
      - 77
      - teardown and idle state
    * - hw_flt

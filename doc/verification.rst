@@ -129,7 +129,8 @@ random value see no reset edge and are only cleared by the first rising edge.
      - ``a_err_code``, ``err_code``, ``a_err_once``, ``err_once``, ``a_err_pulse``
      - unit checkers
    * - kills and busy flags
-     - ``kill_until_clear``, ``kill_announced``, ``kill_doomed_only``, ``a_busy_state``
+     - ``kill_until_clear``, ``kill_announced``, ``kill_doomed_only``, ``a_busy_state``,
+       ``req_slot_busy`` (a raised read request's slot is busy)
      - ``hw_job_sva.sv``, ``hw_job_rd_sva.sv``, ``hw_job_table_sva.sv``, unit checkers
    * - reset values of unit outputs, FIFOs and skid buffers
      - ``reset_quiet``
@@ -167,7 +168,7 @@ random value see no reset edge and are only cleared by the first rising edge.
        ``a_err_hold``, ``a_err_stopped``
      - ``hw_inf_sva.sv``
    * - hw_inf fetch credit and fetch words ``fe_word``
-     - ``a_credit``, ``a_data_expected``, ``a_word_hold``, ``a_word_bytes``
+     - ``a_credit``, ``a_data_expected``, ``a_start_clean``, ``a_word_hold``, ``a_word_bytes``
      - ``hw_inf_sva.sv``
    * - hw_inf command FIFO and line assembler
      - ``a_cmd_room``, ``a_cmd_pop``, ``a_line_room``, ``a_line_count``
