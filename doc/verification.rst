@@ -368,7 +368,10 @@ Test plan
      - abort while the head chunk's reads are outstanding, abort in the record window
        (ignored and flagged), abort of a job whose record waits for the record writer
        (ignored and flagged), abort of a queued job, abort-all with jobs in flight and
-       queued, abort of a software-owned slot
+       queued, abort of a software-owned slot; abort of a zlib job while the read address
+       channel is held, so that its engines' requests wait behind full request slices, with
+       two live zlib jobs behind it (``test_abort_engine_request_waiting``, 16 trials, at
+       least one with a killed request waiting at the kill)
    * - Backpressure
      - a refined bitmap of 40,000 rows with almost none selected, held behind a stalled
        write address channel for 4,000 cycles, which fills the register slices of the

@@ -1,6 +1,6 @@
 import cocotb
 from cocotb.triggers import ClockCycles, Event, FallingEdge, RisingEdge
-from orcmodel import chunks
+from orcmodel import chunks, rlev2
 
 import orc_env as orc
 from orc_env import CODEC_ZLIB, WID_OUTPUT, WID_RECORD
@@ -29,6 +29,105 @@ def short_chunk_job(env, label, values, width):
         left -= size
     job = env.job(chunks.frame(data, plan), len(decoded), width=width, codec=CODEC_ZLIB, label=label)
     return job, len(plan)
+
+
+def wide_run(values):
+    encoder = rlev2.Encoder(False)
+    encoder.direct(values)
+    return bytes(encoder.data)
+
+
+def engine_request_stream(rng, chunk_count):
+    # A compressed body that crosses two 1 KiB lines within 32 beats is fetched as three
+    # requests raised at once, so its engine waits behind a full request slice while reads are
+    # held. Long stored-block chunks keep the other engines asking for 16 beats at a time.
+    stream = bytearray()
+    values = []
+    for _ in range(chunk_count):
+        if rng.random() < 0.15:
+            count = rng.randint(400, 1200)
+            run = [rng.getrandbits(63) for _ in range(count)]
+            raw = b"".join(wide_run(run[start:start + 512]) for start in range(0, count, 512))
+            body = chunks.deflate(raw, 0)
+            stream += chunks.header(len(body), False) + body
+            values += run
+            continue
+
+        # stored filler that moves the body into the upper part of its line
+        start = (len(stream) + 3) % 1024
+        if start < 384:
+            count = ((rng.randint(512, 1000) - len(stream) - 8) % 1024) // 8
+            filler = [rng.getrandbits(63) for _ in range(max(count, 1))]
+            raw = wide_run(filler)
+            stream += chunks.header(len(raw), True) + raw
+            values += filler
+            start = (len(stream) + 3) % 1024
+
+        low = 2048 - start + 1
+        high = 2048 - start % 64
+        pool = [rng.getrandbits(63) for _ in range(300)]
+        count = rng.randint(low, high) // 8
+        while True:
+            body = chunks.deflate(wide_run(pool[:count]))
+            if len(body) < low:
+                count += 1
+            elif len(body) > high:
+                count -= 1
+            else:
+                break
+        stream += chunks.header(len(body), False) + body
+        values += pool[:count]
+    return bytes(stream), values
+
+
+class KilledRequestCount:
+    # Counts engine requests of the killed slot that wait in front of a full request slice at
+    # the kill, and how long each waits until the read streamer takes it. Only counted, never
+    # used for an expected value.
+    def __init__(self, dut):
+        self.dut = dut
+        self.inf = dut.g_inf.u_inf
+        self.killed_before = None
+        self.kill_cycle = None
+        self.pending = {}
+        self.waits = []
+        self.at_kill = 0
+        self.tickets = 0
+        self.task = cocotb.start_soon(self._sample())
+
+    def arm(self):
+        self.killed_before = int(self.inf.job_kill.value)
+        self.kill_cycle = None
+        self.pending = {}
+        self.waits = []
+        self.at_kill = 0
+        self.tickets = 0
+
+    async def _sample(self):
+        inf = self.inf
+        while True:
+            await FallingEdge(self.dut.clk)
+            if self.killed_before is None:
+                continue
+            valid = int(inf.rd_req_valid.value)
+            ready = int(inf.rd_req_ready.value)
+            if self.kill_cycle is None:
+                new = int(inf.job_kill.value) & ~self.killed_before
+                if not new:
+                    continue
+                slot = new.bit_length() - 1
+                slots = int(inf.rd_req_slot.value)
+                self.kill_cycle = cycle_now()
+                for engine in range(8):
+                    if valid >> engine & 1 and not ready >> engine & 1 and slots >> (2 * engine) & 3 == slot:
+                        self.pending[engine] = self.kill_cycle
+                self.at_kill = len(self.pending)
+                continue
+            for engine in list(self.pending):
+                if ready >> engine & 1:
+                    self.waits.append(cycle_now() - self.pending.pop(engine))
+            if self.pending and int(inf.tk_valid.value) and int(inf.tk_ready.value):
+                self.tickets += 1
 
 
 @cocotb.test(timeout_time=5, timeout_unit="ms")
@@ -280,3 +379,95 @@ async def test_reset_mid_traffic(dut):
     after = env.job(data, len(values), width=16, signed=True, label="after reset")
     await env.run([after, small_job(env, "second after reset")])
     await env.wait_idle()
+
+
+@cocotb.test(timeout_time=50, timeout_unit="ms")
+async def test_abort_engine_request_waiting(dut):
+    name = "test_abort_engine_request_waiting"
+    # stimulus follows COCOTB_RANDOM_SEED, which the regression derives from the test name
+    env = orc.OrcEnv(dut, name, seed=cocotb.RANDOM_SEED)
+    await env.start()
+    assert env.inf_enable, "the test needs an INF_ENABLE = 1 build"
+    await env.write_ok(orc.IRQ_ENABLE, orc.IRQ_JOB_ERROR)
+    await env.enable()
+    rng = env.rng
+    count = KilledRequestCount(dut)
+
+    # address channel held at the port, sampled for the summary
+    ar_held = [0]
+
+    async def sample_ar():
+        while True:
+            await RisingEdge(dut.clk)
+            if dut.m_axi_arvalid.value == 1 and dut.m_axi_arready.value == 0:
+                ar_held[0] += 1
+    cocotb.start_soon(sample_ar())
+
+    reached = 0
+    longest = 0
+    trials = 16
+    for trial in range(trials):
+        latency = rng.randint(40, 160)
+        env.mem.set_latency(read=latency)
+        stream, values = engine_request_stream(rng, 12)
+        victim = env.job(stream, len(values), codec=CODEC_ZLIB, label=f"victim {trial}",
+                         stream_addr=env.allocate(len(stream), align=1024))
+        live, _ = short_chunk_job(env, f"live {trial}", rng.randint(1500, 3000), 64)
+        after, _ = short_chunk_job(env, f"after {trial}", rng.randint(500, 1500), 32)
+        jobs = [victim, live, after]
+
+        engine_read = Event()
+
+        def on_read(burst):
+            if 1 <= burst.ident <= 8 and victim.windows["stream"].touches_beat(burst.address // 64 * 64):
+                engine_read.set()
+
+        env.mem.read_observers.append(on_read)
+        await env.submit_all(jobs)
+        await env.watch(engine_read.wait(), 20_000, f"first engine read of '{victim.label}'")
+
+        # Reads are held for 100 to 300 cycles at a time with openings of 1 or 2 cycles. The kill
+        # follows the start of the ABORT write by about six cycles, so the last hold ends within
+        # two cycles of it.
+        holds = rng.randint(2, 6)
+        lead = rng.randint(4, 8)
+        for number in range(holds):
+            env.mem.set_stall(ar=1.0)
+            hold = rng.randint(100, 300)
+            if number < holds - 1:
+                await ClockCycles(dut.clk, hold)
+                env.mem.set_stall(ar=0.0)
+                await ClockCycles(dut.clk, rng.randint(1, 2))
+        await ClockCycles(dut.clk, hold - lead)
+        assert victim.record is None, f"'{victim.label}' finished before its abort"
+        count.arm()
+        abort = cocotb.start_soon(env.write_ok(orc.ABORT, victim.index))
+        await ClockCycles(dut.clk, lead)
+        env.mem.set_stall(ar=0.0)
+        await abort
+        assert await env.read(orc.ABORT_INFO) == 0, f"abort of '{victim.label}' was flagged as ignored"
+        victim.outcomes = [env.aborted()]
+
+        for job in jobs:
+            await env.wait_job(job)
+            env.check(job)
+        for job in (live, after):
+            assert job.expected.status == orc.STATUS_DONE, f"model ends '{job.label}' with {job.expected.status}"
+        env.mem.read_observers.remove(on_read)
+        await env.wait_idle()
+        status = await env.read(orc.IRQ_STATUS)
+        assert status == orc.IRQ_RECORD | orc.IRQ_JOB_ERROR, f"IRQ_STATUS {status:#x} after trial {trial}"
+        await env.write_ok(orc.IRQ_STATUS, status)
+
+        assert count.kill_cycle is not None, f"no kill seen for '{victim.label}'"
+        reached += count.at_kill > 0
+        longest = max([longest] + count.waits)
+        dut._log.info("trial %d: read latency %d, %d holds, abort %d cycles before the release, %d killed "
+                      "requests waiting at the kill, taken after %s cycles, %d tickets meanwhile",
+                      trial, latency, holds, lead, count.at_kill, count.waits, count.tickets)
+
+    dut._log.info("killed requests waiting at the kill in %d of %d trials, longest wait %d cycles, "
+                  "address channel held for %d cycles", reached, trials, longest, ar_held[0])
+    assert reached > 0, "stimulus: no killed engine request waited at a kill"
+    await env.run([small_job(env, "after the aborts")])
+    await env.finish()
