@@ -36,12 +36,12 @@ RAM wrappers are larger than 4,096 bits: the chunk walker's line FIFO and the st
 output line FIFO.
 
 The design is timed after synthesis at the slow corner on data pins only, because the
-reset net is not buffered before placement. The present RTL gives 1,317,999 cells and 343
+reset net is not buffered before placement. The present RTL gives 1,318,131 cells and 343
 macros, and every one of its 206,745 endpoints meets 3.0 ns. The worst path lies in the
 inflate decoder's bit window, from ``u_decode/win_q`` through the code-length stage back to
 ``win_q`` (+681.6 ps). The worst path of hw_job (+857.7 ps) runs from the write queue's read
 pointer through the release of a writer buffer half to that buffer's fill state. The run took
-41 minutes with a peak of 7.1 GB beside layouts and a CI run, most of it in ABC, which maps
+38 minutes with a peak of 7.1 GB beside unit and top-level simulations, most of it in ABC, which maps
 each of the eight engines' modules on its own.
 
 The cells, macros and slack of each unit are given in *Headwater-ORC*, section Results.
@@ -57,7 +57,7 @@ The largest submodules of each unit in that run were these:
    * - hw_chk
      - two line FIFOs of 21,452
    * - hw_inf
-     - eight engines of 73,764, each with ``u_decode`` 35,844, ``u_line`` 16,133 and
+     - eight engines of 73,763, each with ``u_decode`` 35,844, ``u_line`` 16,133 and
        ``u_copy`` 13,256
    * - hw_stg
      - ``u_out.u_line_fifo`` 22,980, ``u_page.u_free_list`` 11,338, ``u_oq.u_hdr_ram`` 10,810
@@ -1064,8 +1064,8 @@ three minutes and 5.2 GB. CI does not run ``make gate``, because CI runs no synt
 Full netlist
 ~~~~~~~~~~~~
 
-The netlist of the present RTL (1,317,999 cells) passes every test of ``make gate``. The
-tests ran three at a time beside two layouts, with a peak of 5.2 GB while compiling and
+The netlist of the present RTL (1,318,131 cells) passes every test of ``make gate``. The
+tests ran three at a time (``make -j3 gate``), with a peak of 5.2 GB while compiling and
 1.5 GB per test while simulating.
 
 .. list-table::
@@ -1080,22 +1080,22 @@ tests ran three at a time beside two layouts, with a peak of 5.2 GB while compil
      - all x
      - passed
      - 416
-     - 92
+     - 104
    * - ``test_gate_jobs``
      - all x
      - passed, 59 write beats
      - about 3,020
-     - 697
+     - 742
    * - ``test_gate_four_jobs``
      - all x
      - passed, 64 write beats
      - about 3,030
-     - 610
+     - 645
    * - ``test_gate_jobs_known_start``
      - 0 or 1, seed 1
      - passed, 59 write beats
      - about 3,020
-     - 686
+     - 744
 
 In both jobs tests from x no write data byte was x, including the bytes whose strobe is
 low. On the earlier netlist both tests failed from x, with the first output burst written

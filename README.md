@@ -126,7 +126,7 @@ are the waived survivors. M33 and M34, in the RAM wrapper's macro branch, are ki
 macro build. M21 and M27 are proved equivalent and M22 is killed by a
 property proof.
 
-Full design from `make synth` on the present RTL, slow corner, data pins, 41 minutes and
+Full design from `make synth` on the present RTL, slow corner, data pins, 38 minutes and
 7.1 GB on an 8-core machine. The target of slack >= 0 at 3.0 ns is met at all 206,745
 endpoints.
 
@@ -134,13 +134,13 @@ endpoints.
 | --- | --- | --- | --- |
 | hw_job | 91,070 | 51 | +857.7 |
 | hw_chk | 70,749 | 0 | +1,706.2 |
-| hw_inf | 591,183 | 200 | +681.6 |
-| hw_stg | 140,824 | 40 | +1,341.2 |
+| hw_inf | 591,315 | 200 | +681.6 |
+| hw_stg | 140,824 | 40 | +1,316.1 |
 | hw_hdr | 151,906 | 16 | +1,050.6 |
 | hw_dec | 165,056 | 24 | +998.2 |
-| hw_flt | 106,990 | 12 | +1,597.4 |
+| hw_flt | 106,990 | 12 | +1,573.2 |
 | top level | 221 | 0 | +2,870.8 |
-| total | 1,317,999 | 343 | +681.6 |
+| total | 1,318,131 | 343 | +681.6 |
 
 Layout by `make -C syn pnr-<partition>`, the steps of `make pnr`, at 3.0 ns with the port
 budgets of *Headwater-ORC implementation* (Port budgets), which hold a path from a register
@@ -181,10 +181,10 @@ Gate-level checks of `make gate` on that netlist (Icarus, cells inlined from the
 
 | Check | Result |
 | --- | --- |
-| `test_gate_reset`, every register x, reset, control outputs for 400 cycles | passed, 92 s |
-| `test_gate_jobs`, a codec-none and a zlib job from x, against the model | passed, 697 s |
-| `test_gate_four_jobs`, four jobs from x with slow reads | passed, 610 s |
-| `test_gate_jobs_known_start`, two jobs with registers at 0 or 1 | passed, 686 s |
+| `test_gate_reset`, every register x, reset, control outputs for 400 cycles | passed, 104 s |
+| `test_gate_jobs`, a codec-none and a zlib job from x, against the model | passed, 742 s |
+| `test_gate_four_jobs`, four jobs from x with slow reads | passed, 645 s |
+| `test_gate_jobs_known_start`, two jobs with registers at 0 or 1 | passed, 744 s |
 
 ## Known issues
 
@@ -198,7 +198,6 @@ Traces and full reasons are in *Headwater-ORC implementation* (Layout, Gate leve
 - The logic of the unit top files beside their instances (about 4,700 gates and 760 flops) is in no partition and is timed only before layout in `make synth`, because each top file is mostly wiring.
 - Paths that pass through partitions within a cycle are timed whole only before layout, in `make synth`, because each partition run gives such a path 1,000 ps between its ports on top of 1,500 ps at each end, up to 6,000 ps in all; 28 partitions have input-to-output logic (for example `rd_req_busy` through `hw_job_rd_land` and `hw_job_slots` into `hw_job_regs`, and the bitmap reader's handshake between `hw_flt_sel` and `hw_flt_bmi`).
 - Fifteen partitions laid out earlier with the former budgets (900 ps on both sides, 100 ps hold credit) are not counted, because those budgets did not add up at a join.
-- The hw_inf unit test `test_kill_waiting_request` fails: a killed inflate engine returns to idle while its read request still waits at the read streamer, so that request is counted in no busy flag and the engine's next ticket relabels it with its own slot, because the engine's stop waits for its fetch to be quiet only after a decode error.
 - `make rate` fails `test_rate_repeat_w64`: 64-bit short repeats of the random 3-to-10 mix reach 0.9996 runs per cycle (8,128 runs in 8,131 cycles) against the port bound of 1.0, because a streak of nine- and ten-value runs fills the packer's two-beat accumulator.
 - Abort-all on a full ring is bounded by 6 L + 242 cycles with L-cycle write responses (from L = 202), so it meets 4,000 cycles only up to 626-cycle responses (8,951 seen at 1,500, 18 trials), because a draining job's last bursts wait one latency for the writer's eight address slots and one for their responses, and the fifteen in-order records then take four rounds of the latency, a slot being freed on its record's B response; at 150 cycles it takes 938 (bound 1,246).
 - A patched-base run costs 35 cycles in hw_hdr, one above the aim, so its 32-bit rate clears the target by 1.5%.
