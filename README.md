@@ -89,12 +89,11 @@ write-response latency with every ready high, and the inflate unit's by
 | abort-all to idle, full ring | fifteen slots: four running and eleven queued, fifteen random jobs, or an oldest job draining; 18 trials | <= 4,000 cycles | 938 (bound 1,246) |
 | abort-all to idle, full ring, 1,500-cycle write responses | the same | reported | 8,951 (bound 9,242, listed) |
 
-Coverage of `rtl/` from `make coverage`, merged over the 198 top-level runs of the four
+Coverage of `rtl/` from `make coverage`, merged over the 199 top-level runs of the four
 shipped builds and the six unit testbenches (hw_stg, hw_hdr, hw_inf, hw_dec, hw_chk, hw_flt)
-of the last `.ci/run` (3,318 s, with fault-probe simulations and for 16 minutes a second regression beside it), in which 150
-model tests, 69 unit tests and 215 top-level tests (17 of them on the macro build, which has
-no coverage counters) passed with the bound checkers on every handshake, FIFO and skid slice, and the one listed
-unit test failed as known. The target is 90% of
+of the last `.ci/run` (1,069 s, nothing else running), in which 150 model tests, 70 unit
+tests and 216 top-level tests (17 of them on the macro build, which has no coverage
+counters) passed with the bound checkers on every handshake, FIFO and skid slice. The target is 90% of
 lines and of branches in every unit and every cover point of the test plan hit, and every
 one was hit. Five checker covers are not (listed).
 
